@@ -1,0 +1,285 @@
+// Shared widths, record types and word formats of the TDC back end.
+package tw_pkg;
+
+  // BUILD SIZES
+  // The 64-channel build is the product. Smaller builds (8 channels for the
+  // layout, 2 channels and 16 taps for the proofs) set the top's parameters.
+  localparam int NUM_CHANNELS_MAX = 64;
+  localparam int GROUP_CHANNELS = 8;
+  localparam int NUM_TAPS_MAX = 384;
+  localparam int SEG_TAPS = 16;
+
+  // FIELD WIDTHS
+  localparam int CHAN_W = 6;
+  localparam int CODE_W = 9;  // raw code, taps from tap 0
+  localparam int STAMP_W = 16;  // front-end and FIFO stamp
+  localparam int BUF_STAMP_W = 20;  // group buffer stamp
+  localparam int CYCLE_W = 12;  // cycle within a frame
+  localparam int FRAME_W = 40;
+  localparam int COUNT_W = FRAME_W + CYCLE_W;
+  localparam int FINE_W = 12;
+  localparam int F_W = 12;  // table entry
+  localparam int WIDTH_W = 21;  // TOT width in output LSB
+  localparam int TOT_CYC_W = 9;
+  localparam int SEQ_W = 8;  // frame or event sequence between groups and merger
+  localparam int LOST_INC_W = 2;  // lost hits of one channel from one source in one cycle
+  localparam int CNT_W = 14;  // trailer word count and lost count
+  localparam int EVENT_W = 40;
+  localparam int TRIG_LAT_W = 13;
+  localparam int TRIG_WIN_W = 12;
+  localparam int HITS_LOG2_W = 5;
+
+  // TIME BASE
+  localparam int FRAME_CYCLES = 2 ** CYCLE_W;
+  localparam int FRAME_DEADLINE = 1024;  // frame closes at the latest this long after its end
+  localparam int AGE_LIMIT = 2 ** 14;  // records older than this are dropped and counted
+  localparam int TOT_MAX_LIMIT = 511;
+
+  // FRONT-END LATENCY
+  // A snapshot on the port while the count is n was sampled at the edge that
+  // began cycle n - TDL_LATENCY and shows edges of cycle n - TDL_LATENCY - 1.
+  localparam int TDL_LATENCY = 2;
+  localparam int SNAP_TO_CYCLE = TDL_LATENCY + 1;
+  localparam int ENC_LATENCY = 3;  // port to encoder output register
+  localparam int ASM_LATENCY = 3;  // encoder output to assembler record register
+  // Count distance after which every record of a cycle is in its FIFO or an
+  // open TOT record. The two extra cycles cover the late correction and the
+  // FIFO write.
+  localparam int FE_LATENCY = SNAP_TO_CYCLE + ENC_LATENCY + ASM_LATENCY + 2;
+
+  // DERANDOMIZER AND GROUP BUFFER
+  localparam int FIFO_DEPTH = 8;
+  localparam int BUF_DEPTH = 512;
+  localparam int BUF_ADDR_W = 9;
+  localparam int INDEX_STEP = 64;  // cycles between time index entries
+
+  // CALIBRATION TABLES
+  localparam int TABLE_LANES = 4;  // codes a RAM word
+  localparam int TABLE_WORDS = NUM_TAPS_MAX / TABLE_LANES;
+  localparam int TABLE_ADDR_W = 7;
+  localparam int TABLE_DATA_W = TABLE_LANES * F_W;
+  localparam int TABLE_PTR_W = 7;  // 0 to NUM_CHANNELS
+  localparam int HIST_W = 27;
+  localparam int HITS_LOG2_MIN = 12;
+  localparam int HITS_LOG2_MAX = 26;
+  localparam int F_MIN = 1;
+  localparam int F_MAX = 4095;
+
+  // MODE ENCODINGS
+  typedef enum logic [1:0] {
+    EDGE_LEAD  = 2'd0,
+    EDGE_TRAIL = 2'd1,
+    EDGE_TOT   = 2'd2
+  } edge_e;
+
+  typedef enum logic [1:0] {
+    EMODE_LEAD       = 2'd0,
+    EMODE_LEAD_TRAIL = 2'd1,
+    EMODE_TOT        = 2'd2
+  } edge_mode_e;
+
+  typedef enum logic {
+    READOUT_TRIGGERLESS = 1'b0,
+    READOUT_TRIGGERED   = 1'b1
+  } readout_e;
+
+  typedef enum logic {
+    RES_FULL = 1'b0,
+    RES_HALF = 1'b1
+  } res_e;
+
+  typedef enum logic [1:0] {
+    CAL_CONTINUOUS = 2'd0,
+    CAL_FROZEN     = 2'd1,
+    CAL_BYPASS     = 2'd2
+  } cal_mode_e;
+
+  // ACTIVE CONFIGURATION
+  typedef struct packed {
+    logic [NUM_CHANNELS_MAX-1:0] ch_en;
+    readout_e readout;
+    edge_mode_e edge_mode;
+    res_e res;
+    logic [TOT_CYC_W-1:0] tot_max;
+    logic [CODE_W-1:0] tdl_span;
+    logic [TRIG_LAT_W-1:0] trig_lat;
+    logic [TRIG_WIN_W-1:0] trig_win;
+    cal_mode_e cal_mode;
+    logic [HITS_LOG2_W-1:0] hits_log2;
+    logic [15:0] cal_timeout;
+    logic idle_gate;
+    logic [15:0] idle_cycles;
+  } cfg_t;
+
+  // Front-end configuration, one per channel, carried with the snapshot
+  typedef struct packed {
+    logic enable;
+    edge_mode_e edge_mode;
+    res_e res;
+    logic bypass;
+    logic [TOT_CYC_W-1:0] tot_max;
+    logic [CODE_W-1:0] tdl_span;
+  } fe_cfg_t;
+
+  // ENCODER OUTPUT
+  // Transition 0 is the one nearest tap 0, that is the newest edge.
+  typedef struct packed {
+    logic level;  // level of tap 0, before the first transition
+    logic [1:0] found;
+    logic [1:0] rise;
+    logic [1:0][CODE_W-1:0] pos;
+    logic more;  // a third transition exists
+    logic err;  // pattern not resolved
+  } enc_out_t;
+
+  // FRONT-END RECORD
+  // One edge or one TOT pair. For TOT the stamp and code are the leading edge.
+  typedef struct packed {
+    edge_e edge_type;
+    logic [STAMP_W-1:0] stamp;
+    logic [CODE_W-1:0] code;
+    logic [TOT_CYC_W-1:0] tot_cycles;  // trailing cycle minus leading cycle
+    logic [CODE_W-1:0] trail_code;
+    logic enc_err;
+    logic tot_ovf;
+    logic bypass;
+  } fe_rec_t;
+
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    fe_rec_t rec;
+  } arb_rec_t;
+
+  // CONVERTED HIT
+  typedef struct packed {
+    logic raw;
+    logic enc_err;
+    logic tot_ovf;
+  } hit_flags_t;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    logic [CHAN_W-1:0] channel;
+    edge_e edge_type;
+    hit_flags_t flags;
+    logic [FINE_W-1:0] fine;
+    logic [WIDTH_W-1:0] width;
+  } conv_hit_t;
+
+  // Group buffer entry, exactly one 64-bit RAM word
+  typedef struct packed {
+    logic [BUF_STAMP_W-1:0] stamp;
+    logic [CHAN_W-1:0] channel;
+    edge_e edge_type;
+    hit_flags_t flags;
+    logic [FINE_W-1:0] fine;
+    logic [WIDTH_W-1:0] width;
+  } buf_hit_t;
+
+  // Group stream into the merger: hits of one frame or event, then its marker
+  typedef struct packed {
+    logic marker;
+    logic [SEQ_W-1:0] seq;
+    logic [CHAN_W-1:0] channel;
+    edge_e edge_type;
+    hit_flags_t flags;
+    logic [CYCLE_W-1:0] coarse;
+    logic [FINE_W-1:0] fine;
+    logic [WIDTH_W-1:0] width;
+  } grp_word_t;
+
+  // TABLE STORE PORTS
+  typedef struct packed {
+    logic valid;
+    logic [CHAN_W-1:0] channel;
+    logic [CODE_W-1:0] code;
+    logic second;  // TOT trailing read, uses the pointer of the read before
+  } tbl_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic calibrated;  // the channel's table was valid at the read
+    logic [F_W-1:0] f;
+  } tbl_rsp_t;
+
+  // OUTPUT WORDS
+  typedef enum logic [1:0] {
+    TAG_HEADER  = 2'b01,
+    TAG_HIT     = 2'b10,
+    TAG_TRAILER = 2'b11
+  } tag_e;
+
+  localparam int WORD_W = 64;
+
+  typedef struct packed {
+    tag_e tag;
+    logic [CHAN_W-1:0] channel;
+    edge_e edge_type;
+    hit_flags_t flags;
+    logic [2:0] zero;
+    logic [CYCLE_W-1:0] coarse;
+    logic [FINE_W-1:0] fine;
+    logic [23:0] width;
+  } hit_word_t;
+
+  typedef struct packed {
+    tag_e tag;
+    logic is_event;
+    logic cut;
+    logic [19:0] trig_stamp;
+    logic [FRAME_W-1:0] number;
+  } header_word_t;
+
+  typedef struct packed {
+    tag_e tag;
+    logic is_event;
+    logic lost_sat;
+    logic [CNT_W-1:0] hit_count;
+    logic [CNT_W-1:0] lost_count;
+    logic [31:0] crc;
+  } trailer_word_t;
+
+  // CRC-32 (IEEE 802.3), reflected, over the 64-bit word least significant
+  // byte first. The running value is kept before the final inversion.
+  localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
+  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  function automatic logic [31:0] crc32_word(input logic [31:0] crc_in, input logic [63:0] data);
+    logic [31:0] crc;
+    crc = crc_in;
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      if (crc[0] ^ data[bit_index]) begin
+        crc = (crc >> 1) ^ CRC_POLY_REFLECTED;
+      end else begin
+        crc = crc >> 1;
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] make_hit_word(input grp_word_t hit);
+    hit_word_t word;
+    word.tag = TAG_HIT;
+    word.channel = hit.channel;
+    word.edge_type = hit.edge_type;
+    word.flags = hit.flags;
+    word.zero = '0;
+    word.coarse = hit.coarse;
+    word.fine = hit.fine;
+    word.width = {{(24 - WIDTH_W) {1'b0}}, hit.width};
+    return word;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] make_header_word(input logic is_event, input logic cut,
+                                                         input logic [19:0] trig_stamp,
+                                                         input logic [FRAME_W-1:0] number);
+    header_word_t word;
+    word.tag = TAG_HEADER;
+    word.is_event = is_event;
+    word.cut = cut;
+    word.trig_stamp = trig_stamp;
+    word.number = number;
+    return word;
+  endfunction
+
+endpackage

@@ -1,0 +1,81 @@
+// Two-port RAM wrapper with one read and one write port.
+module tw_ram_1r1w #(
+    parameter int DEPTH = 512,
+    parameter int WIDTH = 64
+) (
+    input  logic                     i_clk,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_waddr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    input  logic                     i_re,
+    input  logic [$clog2(DEPTH)-1:0] i_raddr,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int MACRO_DEPTH = 128;
+  localparam int MACRO_WIDTH = 64;
+  localparam int MACRO_ADDR_W = 7;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+
+  if (USE_MACRO) begin : g_macro
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
+    logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
+    logic [ROW_W-1:0] wrow;
+    logic [ROW_W-1:0] rrow;
+    logic [ROW_W-1:0] rrow_r;
+
+    assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
+
+    if (ROWS > 1) begin : g_rows
+      assign wrow = i_waddr[ADDR_W-1:MACRO_ADDR_W];
+      assign rrow = i_raddr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign wrow = '0;
+      assign rrow = '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        rrow_r <= rrow;
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .wclk     (i_clk),
+            .rclk     (i_clk),
+            .wen_in   (i_we && (wrow == ROW_W'(row))),
+            .waddr_in (MACRO_ADDR_W'(i_waddr)),
+            .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .ren_in   (i_re && (rrow == ROW_W'(row))),
+            .raddr_in (MACRO_ADDR_W'(i_raddr)),
+            .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    assign o_rdata = row_rdata[rrow_r][WIDTH-1:0];
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem[i_waddr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        o_rdata <= mem[i_raddr];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,72 @@
+// One-port RAM wrapper, read data registered one cycle after the request.
+module tw_ram_1rw #(
+    parameter int DEPTH = 96,
+    parameter int WIDTH = 48
+) (
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int MACRO_DEPTH = 128;
+  localparam int MACRO_WIDTH = 64;
+  localparam int MACRO_ADDR_W = 7;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+
+  if (USE_MACRO) begin : g_macro
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
+    logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
+    logic [ROW_W-1:0] row_sel;
+    logic [ROW_W-1:0] row_sel_r;
+
+    assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
+
+    if (ROWS > 1) begin : g_rows
+      assign row_sel = i_addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign row_sel = '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        row_sel_r <= row_sel;
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        fakeram7_128x64 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en && (row_sel == ROW_W'(row))),
+            .we_in  (i_we),
+            .addr_in(MACRO_ADDR_W'(i_addr)),
+            .wd_in  (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    assign o_rdata = row_rdata[row_sel_r][WIDTH-1:0];
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem[i_addr] <= i_wdata;
+        end else begin
+          o_rdata <= mem[i_addr];
+        end
+      end
+    end
+  end
+
+endmodule
