@@ -1,0 +1,1 @@
+# Tool commands of the flow. Targets that name a tool live here.

@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# Runs testbenches in the simulator of record (poppy) and in Verilator.
+# Usage: tools/run_tests.sh BUILD_DIR TB_NAME...
+# Each dv/tb/NAME holds files.f and runs.txt ("RUN_NAME SEED +plusargs" a line).
+# A run passes when the simulator exits 0 and the log holds "TB PASS".
+set -u
+build=$1
+shift
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build/logs"
+
+build_verilator() {
+  local tb=$1 dir=$build/verilator/$1
+  mkdir -p "$dir"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -j "$jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
+    -Mdir "$dir" -o sim ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
+}
+
+run_one() {
+  local sim=$1 tb=$2 run=$3 seed=$4
+  shift 4
+  local log=$build/logs/$tb.$run.$sim.log rc
+  if [ "$sim" = poppy ]; then
+    timeout 1500 poppy sim -Irtl -f dv/tb/"$tb"/files.f --top tb_"$tb" --seed "$seed" "$@" >"$log" 2>&1
+    rc=$?
+  else
+    if [ ! -x "$build/verilator/$tb/sim" ]; then
+      echo "FAIL $tb.$run.$sim (no build, see $build/logs/$tb.verilator.build.log)"
+      return 1
+    fi
+    timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+    rc=$?
+  fi
+  if [ $rc -eq 0 ] && grep -q "TB PASS" "$log"; then
+    echo "PASS $tb.$run.$sim"
+  else
+    echo "FAIL $tb.$run.$sim (exit $rc, see $log)"
+    return 1
+  fi
+}
+export -f run_one
+export build
+
+for tb in "$@"; do
+  build_verilator "$tb" &
+done
+wait
+
+list=$build/runs.list
+: >"$list"
+for tb in "$@"; do
+  while read -r run seed args; do
+    case "$run" in '' | '#'*) continue ;; esac
+    for sim in poppy verilator; do
+      echo "$sim $tb $run $seed $args" >>"$list"
+    done
+  done <dv/tb/"$tb"/runs.txt
+done
+
+results=$build/results.txt
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$list" | tee "$results"
+passed=$(grep -c '^PASS' "$results")
+failed=$(grep -c '^FAIL' "$results")
+expected=$(wc -l <"$list")
+if [ $((passed + failed)) -ne "$expected" ]; then
+  failed=$((expected - passed))
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
