@@ -53,6 +53,11 @@ package tw_pkg;
   localparam int BUF_ADDR_W = 9;
   localparam int INDEX_STEP = 64;  // cycles between time index entries
 
+  // LOOKUP
+  localparam int TBL_LATENCY = 4;  // table store request to response
+  localparam int LOOKUP_SLOTS = 8;  // records the lookup and arbiter can hold in flight
+  localparam int LOST_W = 3;  // lost hits of one channel in one cycle, all sources
+
   // CALIBRATION TABLES
   localparam int TABLE_LANES = 4;  // codes a RAM word
   localparam int TABLE_WORDS = NUM_TAPS_MAX / TABLE_LANES;
