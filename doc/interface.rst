@@ -1,0 +1,656 @@
+Tewkesbury-TDC interface specification
+======================================
+
+Tewkesbury-TDC is the digital back end of a 64-channel time-to-digital
+converter. Each channel's tapped delay line is an analog macro outside the
+block that delivers one registered 384-tap snapshot per clock. The block finds
+the edges in the snapshots, stamps them with a common coarse count, converts
+the tap positions into calibrated fine times, and sends hit words in frames or
+trigger events on a 64-bit AXI4-Stream. A host configures it over APB4.
+
+This document states what is seen at the ports and registers. It is the
+reference for the transaction-level model and the tests. Triggered readout,
+the code-density engine and the power controller are specified here but are
+not yet in the RTL; the README lists them among the known issues.
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk`` except ``i_trigger``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 18 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - 575 MHz clock (T = 1.739 ns), also clocks the delay-line macro
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_test_mode``
+     - in
+     - 1
+     - forces every clock gate open
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1 each
+     - APB4 ready and error
+   * - ``i_tdl_snapshot``
+     - in
+     - NUM_CHANNELS x NUM_TAPS
+     - registered snapshot, channel c in bits [c*NUM_TAPS +: NUM_TAPS]
+   * - ``i_tdl_activity``
+     - in
+     - NUM_CHANNELS
+     - one cycle ahead of the snapshot, set when it holds a transition or
+       its tap 0 level moved
+   * - ``o_tdl_enable``
+     - out
+     - NUM_CHANNELS
+     - delay-line enable per channel
+   * - ``o_tdl_half_res``
+     - out
+     - 1
+     - odd taps disabled
+   * - ``i_trigger``
+     - in
+     - 1
+     - asynchronous trigger pulse, at least two clock periods wide
+   * - ``o_axis_tdata``
+     - out
+     - 64
+     - AXI4-Stream data
+   * - ``o_axis_tvalid``, ``o_axis_tlast``
+     - out
+     - 1 each
+     - AXI4-Stream valid, last word of a frame or event
+   * - ``i_axis_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, registered
+
+The top module is ``tw_tdc`` with parameters ``NUM_CHANNELS`` (64, 8 or 2)
+and ``NUM_TAPS`` (384, or 16 for the proof build). Channels form groups of
+eight (of NUM_CHANNELS when fewer).
+
+Clock, reset and time base
+--------------------------
+
+There is one clock and one reset, so a reset always resets the whole block.
+While ``i_rst_n`` is low the block accepts nothing: ``o_pready`` and
+``o_axis_tvalid`` are low, and snapshots and triggers are ignored. Reset
+returns every register, counter, pointer and valid bit to its reset value.
+RAM contents are not reset and are never read before they are written. The
+first APB access after reset is served normally, also in the first cycle
+after reset.
+
+The coarse count is 52 bits wide, a 40-bit frame number above a 12-bit cycle
+within the frame. It is 0 in every cycle that ends with ``i_rst_n`` sampled
+low, so a testbench reproduces it with a counter that is cleared at every
+rising edge where ``i_rst_n`` is low and incremented at every other. "Cycle
+n" below is the clock period in which the count is n, and its time is
+measured from the rising edge that starts it. A frame is 4,096 cycles: frame
+m holds cycles 4096 m to 4096 m + 4095. The frame boundary is the rising edge
+that starts the first cycle of a frame.
+
+Delay-line snapshots
+--------------------
+
+The hit signal of a channel enters its line at tap 0 and travels toward
+higher taps. The macro samples the line at the rising edge that ends a cycle
+and delivers the snapshot two cycles later. The snapshot on
+``i_tdl_snapshot`` while the count is n therefore shows the edges of cycle
+e = n - 3, and ``i_tdl_activity`` for it is on the port while the count is
+n - 1.
+
+An edge at time tau after the start of cycle e has travelled k taps when it
+is sampled, where k is the number of taps whose cumulative delay is below
+T - tau. Taps 0 to k - 1 then hold the signal's new level. k is the raw
+code. One clock period spans between 193 and 384 taps of the line at every
+corner, so an edge is visible in at most two successive snapshots: first at
+k, then at about k + P in the next one when that is still on the line (P is
+the line's span in taps).
+
+The block finds transitions by counting the ones in segments of 16 taps. A
+segment that is all ones or all zeros is clean. A partial segment holds a
+transition, and its code is the segment's first tap plus the number of its
+taps that hold the newer level (the level on the tap 0 side). Bubbles are
+absorbed this way: where taps within three taps of a transition are swapped
+so that each level keeps its count, the code is the clean k. A bubble across
+a segment boundary shows as two neighbouring partial segments between clean
+neighbours of different level, and is merged into one transition counted
+over both. Metastable taps next to a transition move the code by the number
+of taps that resolved to the other level.
+
+In half resolution the odd taps carry no information and are ignored. Only
+even taps are counted, and the code is the segment's first tap plus twice
+the number of its even taps that hold the newer level.
+
+The encoder reports the level at tap 0 and the two transitions nearest tap
+0. A snapshot it cannot resolve is counted as an encoder error (register
+ENC_ERR) and flagged on its hits. The patterns that are resolved exactly
+are:
+
+- no transition, or transitions in different segments with at least one
+  clean segment between them;
+- a transition whose bubbles are at most three taps wide;
+- an edge at tap 0 (no transition yet, the tap 0 level shows it) or at the
+  last tap.
+
+A partial segment between clean neighbours of the same level holds two
+transitions (a pulse narrower than a segment) and is an encoder error.
+
+Edges
+-----
+
+Every edge of the hit signal is reported once, from the first snapshot that
+shows it. The edge assembler of each channel decides which transitions are
+new from these facts:
+
+- the number of new edges is odd exactly when the tap 0 level changed since
+  the previous snapshot;
+- an edge reported at code r in one snapshot appears again at about r + S in
+  the next, where S is the channel's measured image distance, and is then
+  old. The match tolerance is eight taps.
+
+Everything else nearest tap 0 is new, up to two per snapshot. When the
+parity says no edge is new, an unmatched transition is taken as old. Any
+other disagreement, or a third new edge, is an encoder error, and the edges
+are still reported with ENC_ERR set.
+
+An edge whose start taps were metastable at the sampling edge can be missed
+in its own snapshot and first seen in the next at a code at or beyond P0,
+the number of taps one period spans from tap 0. Such a late edge is moved
+back to its own cycle e and P0 is subtracted from its code, so every
+reported code lies in [0, P0).
+
+S and P0 start from TDL_SPAN after reset, after a change of resolution and
+after an applied change of TDL_SPAN. S is then measured from lone edges
+(level unchanged, one transition visible, one new edge in the previous
+snapshot). P0 is measured only from edges first seen within two taps of tap
+0. Until P0 has been measured no late correction is made, so a late edge
+seen before that keeps its code and is reported one cycle late. A channel
+keeps its measured S and P0 when it is disabled and enabled again.
+
+Two edges of one channel are resolved exactly when they are at least 32
+taps apart on the line, which is about 200 ps.
+
+Edge modes
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - MODE.edges
+     - Hits
+   * - LEAD (0)
+     - one LEAD hit per rising edge
+   * - LEAD_TRAIL (1)
+     - one LEAD hit per rising edge and one TRAIL hit per falling edge
+   * - TOT (2)
+     - one TOT hit per pulse, with the time of the rising edge and the
+       width to the next falling edge
+
+In TOT mode a pulse still open TOT_MAX cycles after its rising edge (the
+count minus the rising edge's cycle exceeds TOT_MAX) leaves at once as a TOT
+hit with TOT_OVF set and the width field all ones (2^21 - 1). The falling
+edge that later ends it is dropped without an error. A falling edge with no
+open rising edge is dropped and counted as an encoder error. When a channel
+is disabled, or leaves TOT mode, an open pulse leaves at once as a TOT hit
+with TOT_OVF.
+
+Conversion
+----------
+
+Each channel has a calibration table F of 384 entries of 12 bits, built by
+the code-density engine. F(k) is the time from the edge to the sampling
+edge in units of T/4096, clamped to [1, 4095]. A hit is converted as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Case
+     - Fine field
+     - Width field (TOT hits)
+   * - calibrated
+     - 4096 - F(k)
+     - cycles x 4096 + F(k_lead) - F(k_trail), at least 0
+   * - raw (table not valid, or calibration bypassed)
+     - k, flag RAW
+     - cycles in bits 23:12, k_trail in bits 11:0
+   * - TOT_OVF
+     - as for the leading edge
+     - 2^21 - 1
+
+cycles is the trailing edge's cycle minus the leading edge's cycle. The hit
+time is (e + fine / 4096) T from the start of cycle 0. Both edges of a TOT
+hit are converted with the same table. After reset no table is valid, so
+every hit is RAW until the engine has swapped in the channel's first table.
+
+A hit is processed entirely under the configuration in force during its
+cycle e (before a late correction moves it), whatever the registers say
+when it reaches later stages.
+
+Output stream
+-------------
+
+Words
+~~~~~
+
+Every word is 64 bits with a type tag in bits 63:62. Tag 00 is never sent.
+
+.. list-table:: Hit word (tag 10)
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 63:62
+     - 10
+   * - 61:56
+     - channel
+   * - 55:54
+     - edge: 0 LEAD, 1 TRAIL, 2 TOT
+   * - 53
+     - RAW
+   * - 52
+     - ENC_ERR
+   * - 51
+     - TOT_OVF
+   * - 50:48
+     - 0
+   * - 47:36
+     - coarse: cycle within the frame (e mod 4096), or offset from the
+       window start in an event
+   * - 35:24
+     - fine
+   * - 23:0
+     - width (TOT hits), 0 otherwise
+
+.. list-table:: Header word (tag 01)
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 63:62
+     - 01
+   * - 61
+     - 0 frame, 1 event
+   * - 60
+     - CUT: the event window was cut at a configuration change
+   * - 59:40
+     - trigger stamp, bits 19:0 of the trigger's cycle (0 for frames)
+   * - 39:0
+     - frame number or event number
+
+.. list-table:: Trailer word (tag 11)
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 63:62
+     - 11
+   * - 61
+     - 0 frame, 1 event
+   * - 60
+     - LOST_SAT: the lost count saturated
+   * - 59:46
+     - hit word count of the frame or event
+   * - 45:32
+     - lost count, saturating at 2^14 - 1
+   * - 31:0
+     - CRC-32
+
+The CRC is the IEEE 802.3 CRC-32 (reflected, initial value all ones, final
+inversion), the same as zlib's, over the header and hit words of the frame
+or event, each word taken as eight bytes with bits 7:0 first. ``tlast`` is
+set on every trailer and on no other word.
+
+Triggerless frames
+~~~~~~~~~~~~~~~~~~
+
+In triggerless mode the block sends every frame, from frame 0 after reset,
+with no frame number skipped, also when no channel is enabled: a header,
+the hit words of every hit whose cycle e lies in the frame, and a trailer.
+Within a frame the order of the hit words is not specified. The hits of one
+channel and edge type never leave in an order other than their time order,
+except a late-corrected edge, which may follow a later edge of its channel.
+
+A frame is closed when every group has passed its end or 1,024 cycles after
+its end, whichever is first. A group has passed the end of frame m when
+every hit with a cycle before 4096 (m + 1) has reached its buffer. In LEAD
+and LEAD_TRAIL modes that is a fixed few cycles (FE_LATENCY, 11, plus the
+lookup) after the frame end; in TOT mode an open pulse holds it back until
+the pulse ends or overflows. With the stream ready and no backlog, the
+trailer of a frame leaves within 64 cycles of its end in LEAD and
+LEAD_TRAIL modes.
+
+A hit that reaches the merger after its frame was closed is never sent. It
+is counted lost. While the stream is stalled, frames still close at their
+deadlines, and are sent later with their late hits counted lost. The output
+sends one word a cycle whenever a word is ready and ``tready`` is high.
+
+Triggered events
+~~~~~~~~~~~~~~~~
+
+A rising edge of ``i_trigger`` is synchronized and stamped with the cycle
+in which it arrived at the pin, the synchronizer's latency taken off. Every
+trigger gets the next 40-bit event number (the count of triggers received
+since reset, from 0), so a dropped trigger shows as a gap. Triggers wait in
+a 16-deep FIFO, and a trigger that finds it full is dropped and counted in
+TRIG_LOST.
+
+The window of a trigger in cycle t is the cycles [t - TRIG_LAT,
+t - TRIG_LAT + TRIG_WIN). Its event holds a header (event number, trigger
+stamp), the hit words of every hit whose cycle lies in the window, with
+coarse = (e - window start) mod 2^20, and a trailer. A hit lying in several
+windows is sent once in each of their events. Events leave in trigger
+order. A window is cut at the frame boundary where the readout mode or
+TRIG_LAT last changed, so a hit is only matched with triggers taken under
+its own configuration, and a cut event has CUT set in its header.
+
+An event closes when every group has passed its window end, or at its
+deadline, whichever is first. The deadline is TRIG_WIN + 1,024 cycles after
+the latest of the trigger's arrival, its window's end and the previous
+event's close. Hits arriving after the close are counted lost.
+
+The latency buffer holds 512 hits per group. Triggered operation is
+lossless only while a group's hit rate times (TRIG_LAT + TRIG_WIN) stays
+below about 420 hits. At TRIG_LAT 5750 that is about 4.5 MHz per channel.
+Above that limit hits are dropped at the channel FIFOs and counted lost.
+
+Lost hits
+~~~~~~~~~
+
+A hit is lost, and counted against its channel in STAT_LOST and in exactly
+one trailer, when:
+
+- its channel FIFO (eight hits) is full;
+- it has waited 2^14 cycles in its channel FIFO;
+- its frame or event was closed before it reached the merger.
+
+Every hit found by the front end is sent exactly once in its frame, or once
+in every matching event, or is counted lost. A lost hit is counted in the
+first trailer formed after the loss reaches the output stage, normally a
+few cycles after the loss. In triggered mode, a hit that no window matches
+is discarded and not counted.
+
+Calibration
+-----------
+
+The code-density engine samples one channel at a time, collects exactly
+2^hits_log2 of its codes, builds the table
+F(k) = clamp((2 C_k + h_k) >> (hits_log2 - 11), 1, 4095), where h_k is the
+number of codes k and C_k the number of codes below k, writes it into the
+spare table and swaps it in. No hit is converted with a partly written
+table, and a hit converted before the swap uses the old table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - CAL_CTRL.mode
+     - Behaviour
+   * - CONTINUOUS (0)
+     - rotates through the enabled channels, one table after every
+       2^hits_log2 codes of the sampled channel
+   * - FROZEN (1)
+     - keeps every table, no sampling
+   * - BYPASS (2)
+     - every hit leaves RAW with its code
+
+A change of resolution clears every table's valid bit and restarts the
+collection. Disabling the channel under calibration abandons its
+collection. A channel that does not deliver its codes within CAL_TIMEOUT x
+4,096 cycles is abandoned too and counted in CAL_STAT, and the rotation
+moves on (CAL_TIMEOUT 0 waits for ever).
+
+Power
+-----
+
+``o_tdl_enable`` follows the active CH_EN bits and ``o_tdl_half_res`` the
+active MODE.res, both changing at the frame boundary where the new
+configuration becomes active. With PWR_CTRL.idle_gate set, a channel's
+clock is gated after idle_cycles cycles without activity and with nothing
+in flight, and ``i_tdl_activity`` opens it again in time for its snapshot,
+so a gated channel never drops an edge. ``i_test_mode`` forces every gate
+open. Gating never changes the stream.
+
+Registers
+---------
+
+The APB4 slave has a 12-bit byte address and 32-bit data. Writes complete
+without a wait state (``o_pready`` high in the first access cycle). Reads
+have one wait state: ``o_pready`` is low in the first access cycle and high
+in the second. ``i_pprot`` is ignored. Byte strobes apply to read-write
+fields. Unused bits read as 0 and ignore writes.
+
+``o_pslverr`` is set, with ``o_pready``, for an unmapped address, an address
+that is not a multiple of four, a STAT_LOST entry of a channel the build
+does not have, and a write to a read-only register. Such an access changes
+nothing.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x54574443
+   * - 0x004
+     - PARAMS
+     - RO
+     - 7:0 NUM_CHANNELS, 17:8 NUM_TAPS, 31:24 version (1)
+   * - 0x010
+     - CH_EN_LO
+     - RW, A
+     - enable of channels 31:0
+   * - 0x014
+     - CH_EN_HI
+     - RW, A
+     - enable of channels 63:32
+   * - 0x018
+     - MODE
+     - RW, A
+     - 0 readout (0 TRIGGERLESS, 1 TRIGGERED), 5:4 edges (0 LEAD,
+       1 LEAD_TRAIL, 2 TOT), 8 res (0 FULL, 1 HALF)
+   * - 0x01C
+     - TOT_MAX
+     - RW, A
+     - 8:0 cycles, reset 255
+   * - 0x020
+     - TDL_SPAN
+     - RW, A
+     - 8:0 taps per period, stored clamped to [193, 384], reset 268
+   * - 0x024
+     - APPLY
+     - W, R
+     - write 1 to bit 0: apply the A registers; read: bit 0 set while an
+       apply is pending
+   * - 0x030
+     - TRIG_LAT
+     - RW, B
+     - 12:0 cycles, reset 0
+   * - 0x034
+     - TRIG_WIN
+     - RW, B
+     - 11:0 cycles, reset 0
+   * - 0x038
+     - CAL_CTRL
+     - RW, B
+     - 1:0 mode (0 CONTINUOUS, 1 FROZEN, 2 BYPASS), 12:8 hits_log2 stored
+       clamped to [12, 26], reset 16
+   * - 0x03C
+     - CAL_TIMEOUT
+     - RW, B
+     - 15:0 in units of 4,096 cycles, 0 never, reset 64
+   * - 0x040
+     - PWR_CTRL
+     - RW, B
+     - 0 idle_gate (reset 0), 23:8 idle_cycles (reset 64)
+   * - 0x050
+     - FRAME_LO
+     - RO
+     - current frame number, bits 31:0
+   * - 0x054
+     - FRAME_HI
+     - RO
+     - current frame number, bits 39:32
+   * - 0x058
+     - CAL_STAT
+     - RO
+     - 5:0 channel under calibration, 9:8 state, 31:16 abandon count
+   * - 0x05C
+     - GATED_LO
+     - RO
+     - clock-gated channels 31:0
+   * - 0x060
+     - GATED_HI
+     - RO
+     - clock-gated channels 63:32
+   * - 0x064
+     - ENC_ERR
+     - RO, C
+     - erroneous snapshots over all channels
+   * - 0x068
+     - TRIG_COUNT
+     - RO
+     - triggers received, bits 31:0
+   * - 0x06C
+     - TRIG_LOST
+     - RO, C
+     - triggers dropped at the full trigger FIFO
+   * - 0x070
+     - IRQ_STATUS
+     - W1C
+     - 0 HIT_LOST, 1 TRIG_LOST, 2 ENC_ERR, 3 TABLE_SWAP
+   * - 0x074
+     - IRQ_ENABLE
+     - RW
+     - same bits as IRQ_STATUS, reset 0
+   * - 0x100 + 4 c
+     - STAT_LOST[c]
+     - RO, C
+     - lost hits of channel c
+
+Access codes: A, a shadow that APPLY makes active; B, active at the next
+frame boundary after the write; C, a 32-bit saturating counter that any
+write clears (the write does not raise PSLVERR). Reset values are 0 unless
+given. Read-write registers read back the written value, not the active
+one.
+
+Writing 1 to APPLY captures the values that the A registers hold at that
+write, and they become active together at the next frame boundary. A
+register written after APPLY joins the next APPLY. B registers take effect
+at the next frame boundary after their own write, without APPLY, so the
+host can write them in any order. A write whose access completes at the
+rising edge that is itself a frame boundary takes effect at the boundary
+after it.
+
+``o_irq`` is high, one cycle after the event, while any IRQ_STATUS bit is
+set whose IRQ_ENABLE bit is set.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Requests
+     - Outcome
+   * - Counter write and increment in one cycle
+     - the counter holds that cycle's increment
+   * - IRQ_STATUS clear and a new event of the same bit in one cycle
+     - the bit stays set
+   * - Two APPLY writes before one boundary
+     - the values captured by the later one become active
+   * - APPLY in the cycle before a boundary
+     - the boundary after that one
+   * - Two edges of one channel in one cycle, one FIFO slot free
+     - the earlier edge is kept, the later one is lost and counted
+   * - Hits of several channels or groups ready in one cycle
+     - served round robin, order within a frame not specified
+   * - A table swap while hits of the channel are being converted
+     - hits looked up before the swap use the old table, later ones the
+       new one; both edges of a TOT hit use one table
+   * - A configuration change while hits are in flight
+     - each hit uses the configuration of its own cycle e
+   * - Frame deadline and the last marker in one cycle
+     - the frame closes once, its trailer counts what was sent
+   * - Trigger when the trigger FIFO is full
+     - the trigger is dropped and counted in TRIG_LOST, its event number
+       is used up
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Limit
+   * - line span per clock period
+     - 193 to 384 taps
+   * - edges per channel
+     - two per clock period, at least 32 taps apart
+   * - channel FIFO
+     - 8 hits
+   * - stamp age in a FIFO
+     - 2^14 cycles
+   * - TOT_MAX
+     - 511 cycles
+   * - TRIG_LAT, TRIG_WIN
+     - 8,191 and 4,095 cycles
+   * - triggered, lossless
+     - group hit rate x (TRIG_LAT + TRIG_WIN) below about 420 hits
+   * - frame close
+     - 1,024 cycles after the frame end
+   * - hit word count, lost count in a trailer
+     - 2^14 - 1, the lost count saturating with LOST_SAT
