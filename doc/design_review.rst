@@ -1,0 +1,163 @@
+Design review
+=============
+
+The microarchitecture was reviewed before any RTL was written, by reviewers
+who had only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second review of the
+plan later added R14 to R18. Each row gives the failing case, its severity,
+the fix now in the design (or the reason for none), and the test or run
+that covers it. A test named here is a ``make test-NAME`` testbench and its
+``+TEST`` case. "Not built" marks a row whose unit is not in the RTL yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 6 30 26
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - R1
+     - Four channels enabled, the other groups idle or gated. Groups that
+       never mark a frame hold every trailer to its 1,024-cycle deadline,
+       and a group waking after a quiet spell scans from stale index
+       entries.
+     - High
+     - Span completion, the time index and frame sequencing run on the
+       ungated clock and use the time itself as a bound, so an empty group
+       marks each frame a fixed few cycles after its end.
+     - tdc8 gated_groups (trailer within 64 cycles); gating not built
+   * - R2
+     - Continuous calibration reaches an enabled channel with no hits and
+       waits for ever, so no other table is refreshed.
+     - High
+     - Collection timeout (CAL_TIMEOUT), the channel is abandoned and
+       counted, the rotation moves on.
+     - Not built
+   * - R3
+     - The late-edge threshold taken from the image distance S. With
+       uneven bins S differs from P0 by several taps, and edges near the
+       end of the period fold into the first bins.
+     - High
+     - P0 measured only from edges first seen within two taps of tap 0.
+       S only predicts images, with an eight-tap tolerance. With even
+       parity an unmatched transition is old.
+     - edge_assembler uneven-bin cases; tdc8 span_mismatch
+   * - R4
+     - A swap chain across groups (channel 0 into the spare, then channel 8
+       into the freed table) leaves the freed table's port driven by the
+       old group, or breaks a TOT record's second read if the owner
+       changes at once.
+     - High
+     - Owner register per table, rewritten at the swap. The old table
+       stays with its group for a guard covering the lookup and the TOT
+       second read before the engine gets it.
+     - table_store swap-chain case
+   * - R5
+     - The channel under calibration is disabled mid-collection and the
+       next channel's codes land on the old histogram.
+     - Medium
+     - Every abandon or restart runs the clearing pass before sampling
+       resumes.
+     - Not built
+   * - R6
+     - A channel is disabled mid-pulse in TOT mode. Its open record never
+       leaves, the group never passes the frame end, and the buffer fills.
+     - High
+     - An open TOT record leaves with TOT_OVF on disable or on leaving TOT
+       mode, and the assembler state resets on enable.
+     - edge_assembler disable mid-pulse; tdc8 mode_change
+   * - R7
+     - A change from LEAD_TRAIL to TOT at a boundary meets a falling edge
+       still in the front end, which is dropped as an orphan.
+     - Medium
+     - The configuration travels with the snapshot through the front end.
+       The line enables change at the boundary.
+     - edge_assembler mode change; tdc8 mode_change
+   * - R8
+     - A hit sent in triggerless mode is sent again by a triggered window
+       that reaches back over it after a mode change.
+     - Medium
+     - No scan starts before the buffer head. Windows are cut at the
+       boundary where the readout mode or TRIG_LAT changed, and flagged.
+     - Not built (triggered readout)
+   * - R9
+     - At 8 MHz per channel a frame scan that chases the live write
+       pointer skips the next frame's hits until its deadline, and loss
+       grows to about 2.5e-3.
+     - High
+     - The write pointer is latched when the group passes the frame end
+       and the scan stops there.
+     - group_buffer; tdc64 hit_loss
+   * - R10
+     - A burst of 16 triggers whose deadlines count from arrival closes
+       most events before they start.
+     - High
+     - The event deadline counts from the latest of arrival, window end
+       and the previous close. Buffer stamps are 20 bits.
+     - Not built (triggered readout)
+   * - R11
+     - TRIG_LAT 5750 at 8 MHz per channel needs about 640 live hits per
+       group against 512 entries.
+     - Medium
+     - None in the design, the buffer size is the requirements'. The
+       limit is stated in the specification.
+     - Not built (triggered readout)
+   * - R12
+     - Half resolution saves only about 12% when every register is
+       clocked, since the encoders are a quarter of the flops.
+     - High
+     - Register banks load only when written, the encoder keeps its
+       even/odd split, and half resolution holds the odd half.
+     - Power runs not done yet
+   * - R13
+     - The mean offset of two tables at 2^24 codes misses the one-LSB
+       target 1.4% of the time.
+     - Medium
+     - hits_log2 up to 26, 27-bit histogram bins.
+     - Not built
+   * - R14
+     - A gated group sends its frame marker before an edge in the frame's
+       last cycle has woken its channel, and the hit is neither sent nor
+       counted.
+     - High
+     - Span completion is bounded by the count minus the full front-end
+       latency from the macro's sampling, whatever the gates do, so a
+       group never marks a frame before the latest hit of that frame has
+       reached its FIFO.
+     - tdc8 frame_edges (hits in the last cycle); gating not built
+   * - R15
+     - A channel is disabled and enabled again, its P0 restarts from a
+       TDL_SPAN that is 12 taps short, and 4% of its hits are moved to the
+       previous cycle.
+     - High
+     - Measured S and P0 are kept through disable and enable. After reset,
+       a resolution change or a TDL_SPAN change no late correction is made
+       until P0 has been measured.
+     - edge_assembler re-enable case; tdc8 span_mismatch
+   * - R16
+     - Records held in a stalled FIFO outlive their 16-bit stamp, pass the
+       age check and leave 65,536 cycles late.
+     - Medium
+     - Every FIFO head is checked in every cycle, also while the arbiter
+       is stalled, and dropped and counted when it reaches 2^14 cycles.
+     - Arbiter design; the triggered test that stalls the buffer is not
+       built
+   * - R17
+     - A channel disabled at a boundary with an edge in the frame's last
+       cycle is dropped from span completion while its record is still in
+       flight, and the record is lost uncounted.
+     - High
+     - Span completion takes no account of enables. It is bounded by time,
+       open TOT records, FIFO heads and the lookup, so a disabled channel's
+       last records still hold the frame open.
+     - tdc8 mode_change
+   * - R18
+     - The bring-up script writes TRIG_LAT, TRIG_WIN, CAL_CTRL and
+       PWR_CTRL after APPLY, and they never take effect.
+     - Medium
+     - These registers take effect at the next frame boundary after their
+       own write. APPLY captures the shadow registers at its own write.
+     - Register design; their effects are not visible until triggered
+       readout, calibration and power control are built

@@ -1,0 +1,72 @@
+// One TDC channel: encoder, edge assembler and derandomizer FIFO.
+module tw_channel #(
+    parameter int NUM_TAPS = tw_pkg::NUM_TAPS_MAX
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic            [tw_pkg::STAMP_W-1:0] i_count,
+    input  logic            [       NUM_TAPS-1:0] i_snapshot,
+    input  tw_pkg::fe_cfg_t                       i_cfg,
+    output logic                                  o_head_valid,
+    output tw_pkg::fe_rec_t                       o_head,
+    input  logic                                  i_pop,
+    output logic            [ tw_pkg::LOST_INC_W-1:0] o_drop_count,
+    output logic                                  o_tot_open,
+    output logic            [tw_pkg::STAMP_W-1:0] o_tot_stamp,
+    output logic                                  o_enc_err
+);
+
+  import tw_pkg::*;
+
+  enc_out_t enc;
+  fe_cfg_t enc_cfg;
+  logic [1:0] rec_valid;
+  fe_rec_t [1:0] rec;
+  logic fifo_empty;
+
+  // ENCODER
+  tw_encoder #(
+      .NUM_TAPS(NUM_TAPS)
+  ) u_encoder (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_snapshot(i_snapshot),
+      .i_cfg     (i_cfg),
+      .o_enc     (enc),
+      .o_cfg     (enc_cfg)
+  );
+
+  // EDGE ASSEMBLY
+  tw_edge_assembler u_assembler (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_count    (i_count),
+      .i_enc      (enc),
+      .i_cfg      (enc_cfg),
+      .o_rec_valid(rec_valid),
+      .o_rec      (rec),
+      .o_tot_open (o_tot_open),
+      .o_tot_stamp(o_tot_stamp),
+      .o_enc_err  (o_enc_err)
+  );
+
+  // DERANDOMIZER
+  tw_chan_fifo u_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_valid  (rec_valid),
+      .i_wr_rec    (rec),
+      .o_head_valid(o_head_valid),
+      .o_head      (o_head),
+      .i_pop       (i_pop),
+      .o_drop_count(o_drop_count),
+      .o_empty     (fifo_empty)
+  );
+
+  // ASSERTIONS
+  a_pop_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
+  a_empty_matches_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_empty |-> !o_head_valid);
+
+endmodule

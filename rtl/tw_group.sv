@@ -1,0 +1,153 @@
+// A group of channels with its arbiter, lookup and latency buffer.
+module tw_group #(
+    parameter int NUM_TAPS = tw_pkg::NUM_TAPS_MAX,
+    parameter int CHANNELS = tw_pkg::GROUP_CHANNELS,
+    parameter int FIRST_CHANNEL = 0
+) (
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic              [         tw_pkg::COUNT_W-1:0] i_count,
+    input  logic              [       CHANNELS*NUM_TAPS-1:0] i_snapshot,
+    input  tw_pkg::fe_cfg_t   [                CHANNELS-1:0] i_fe_cfg,
+    // table store
+    output tw_pkg::tbl_req_t                                 o_tbl_req,
+    input  tw_pkg::tbl_rsp_t                                 i_tbl_rsp,
+    // merger
+    output logic                                             o_word_valid,
+    output tw_pkg::grp_word_t                                o_word,
+    input  logic                                             i_word_ready,
+    // status
+    output logic              [CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
+    output logic              [                CHANNELS-1:0] o_enc_err,
+    // code-density engine
+    output logic                                             o_snoop_valid,
+    output logic              [          tw_pkg::CHAN_W-1:0] o_snoop_channel,
+    output logic              [          tw_pkg::CODE_W-1:0] o_snoop_code
+);
+
+  import tw_pkg::*;
+
+  logic [STAMP_W-1:0] count16;
+
+  logic [CHANNELS-1:0] head_valid;
+  fe_rec_t [CHANNELS-1:0] head;
+  logic [CHANNELS-1:0] pop;
+  logic [CHANNELS-1:0] age_drop;
+  logic [CHANNELS-1:0][LOST_INC_W-1:0] drop_count;
+  logic [CHANNELS-1:0] tot_open;
+  logic [CHANNELS-1:0][STAMP_W-1:0] tot_stamp;
+
+  logic arb_valid;
+  arb_rec_t arb_rec;
+  logic arb_ready;
+  logic [STAMP_W-1:0] arb_oldest;
+
+  logic buf_ready;
+  logic hit_valid;
+  conv_hit_t hit;
+  logic [STAMP_W-1:0] lookup_oldest;
+  logic lookup_busy;
+
+  logic [STAMP_W-1:0] oldest_nxt;
+  logic [STAMP_W-1:0] oldest_r;
+
+  assign count16 = i_count[STAMP_W-1:0];
+
+  // CHANNELS
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    tw_channel #(
+        .NUM_TAPS(NUM_TAPS)
+    ) u_channel (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_count     (count16),
+        .i_snapshot  (i_snapshot[channel*NUM_TAPS+:NUM_TAPS]),
+        .i_cfg       (i_fe_cfg[channel]),
+        .o_head_valid(head_valid[channel]),
+        .o_head      (head[channel]),
+        .i_pop       (pop[channel]),
+        .o_drop_count(drop_count[channel]),
+        .o_tot_open  (tot_open[channel]),
+        .o_tot_stamp (tot_stamp[channel]),
+        .o_enc_err   (o_enc_err[channel])
+    );
+
+    assign o_lost_inc[channel] = LOST_W'(drop_count[channel]) + LOST_W'(age_drop[channel]);
+  end
+
+  // ARBITER
+  tw_group_arbiter #(
+      .CHANNELS     (CHANNELS),
+      .FIRST_CHANNEL(FIRST_CHANNEL)
+  ) u_arbiter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_count       (count16),
+      .i_head_valid  (head_valid),
+      .i_head        (head),
+      .o_pop         (pop),
+      .o_age_drop    (age_drop),
+      .i_tot_open    (tot_open),
+      .i_tot_stamp   (tot_stamp),
+      .o_rec_valid   (arb_valid),
+      .o_rec         (arb_rec),
+      .i_rec_ready   (arb_ready),
+      .o_oldest_stamp(arb_oldest)
+  );
+
+  // LOOKUP
+  tw_lookup u_lookup (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_count        (count16),
+      .i_rec_valid    (arb_valid),
+      .i_rec          (arb_rec),
+      .o_rec_ready    (arb_ready),
+      .i_buf_ready    (buf_ready),
+      .o_req          (o_tbl_req),
+      .i_rsp          (i_tbl_rsp),
+      .o_hit_valid    (hit_valid),
+      .o_hit          (hit),
+      .o_oldest_stamp (lookup_oldest),
+      .o_busy         (lookup_busy),
+      .o_snoop_valid  (o_snoop_valid),
+      .o_snoop_channel(o_snoop_channel),
+      .o_snoop_code   (o_snoop_code)
+  );
+
+  // SPAN COMPLETION
+  // Both inputs are stamps, so a value a cycle old stays conservative.
+  always_comb begin
+    oldest_nxt = arb_oldest;
+    if (lookup_busy && ((count16 - lookup_oldest) > (count16 - arb_oldest))) begin
+      oldest_nxt = lookup_oldest;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_r <= '0;
+    end else begin
+      oldest_r <= oldest_nxt;
+    end
+  end
+
+  // LATENCY BUFFER
+  tw_group_buffer u_buffer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_count       (i_count),
+      .i_hit_valid   (hit_valid),
+      .i_hit         (hit),
+      .o_ready       (buf_ready),
+      .i_oldest_stamp(oldest_r),
+      .o_word_valid  (o_word_valid),
+      .o_word        (o_word),
+      .i_word_ready  (i_word_ready)
+  );
+
+  // ASSERTIONS
+  a_no_grant_and_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (age_drop & ~pop) == '0);
+
+endmodule

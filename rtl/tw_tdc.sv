@@ -1,0 +1,270 @@
+// Top level of the TDC back end: channel groups and the shared units.
+module tw_tdc #(
+    parameter int NUM_CHANNELS = 64,
+    parameter int NUM_TAPS = 384
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_test_mode,
+    // APB4
+    input  logic                             i_psel,
+    input  logic                             i_penable,
+    input  logic                             i_pwrite,
+    input  logic [                     11:0] i_paddr,
+    input  logic [                     31:0] i_pwdata,
+    input  logic [                      3:0] i_pstrb,
+    input  logic [                      2:0] i_pprot,
+    output logic [                     31:0] o_prdata,
+    output logic                             o_pready,
+    output logic                             o_pslverr,
+    // delay-line macro
+    input  logic [NUM_CHANNELS*NUM_TAPS-1:0] i_tdl_snapshot,
+    input  logic [         NUM_CHANNELS-1:0] i_tdl_activity,
+    output logic [         NUM_CHANNELS-1:0] o_tdl_enable,
+    output logic                             o_tdl_half_res,
+    // trigger
+    input  logic                             i_trigger,
+    // AXI4-Stream
+    output logic [                     63:0] o_axis_tdata,
+    output logic                             o_axis_tvalid,
+    output logic                             o_axis_tlast,
+    input  logic                             i_axis_tready,
+    output logic                             o_irq
+);
+
+  import tw_pkg::*;
+
+  localparam int GROUP_SIZE = (NUM_CHANNELS < GROUP_CHANNELS) ? NUM_CHANNELS : GROUP_CHANNELS;
+  localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_SIZE;
+  localparam int LOSS_SUM_W = $clog2(NUM_CHANNELS * 4 + 1);
+  localparam int CFG_DELAY = SNAP_TO_CYCLE;
+
+  // TIME BASE
+  logic [COUNT_W-1:0] count;
+  logic frame_last;
+
+  tw_coarse_timer u_timer (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_count     (count),
+      .o_frame_last(frame_last)
+  );
+
+  // REGISTERS
+  cfg_t cfg;
+  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc;
+  logic [NUM_CHANNELS-1:0] enc_err;
+  logic trig_seen;
+
+  tw_apb_regs #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS)
+  ) u_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .i_pprot       (i_pprot),
+      .o_prdata      (o_prdata),
+      .o_pready      (o_pready),
+      .o_pslverr     (o_pslverr),
+      .i_frame_last  (frame_last),
+      .i_frame_number(count[COUNT_W-1:CYCLE_W]),
+      .o_cfg         (cfg),
+      .i_lost_inc    (lost_inc),
+      .i_enc_err     (enc_err),
+      .i_trig_seen   (trig_seen),
+      .i_trig_lost   (1'b0),
+      .i_cal_channel ('0),
+      .i_cal_state   ('0),
+      .i_cal_abandon (1'b0),
+      .i_table_swap  (1'b0),
+      .i_gated       ('0),
+      .o_irq         (o_irq)
+  );
+
+  // LINE CONTROL
+  // The line enables change at the boundary itself, the front end follows
+  // with the first snapshot of the new frame's cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tdl_enable   <= '0;
+      o_tdl_half_res <= 1'b0;
+    end else begin
+      o_tdl_enable   <= cfg.ch_en[NUM_CHANNELS-1:0];
+      o_tdl_half_res <= (cfg.res == RES_HALF);
+    end
+  end
+
+  // FRONT-END CONFIGURATION
+  // The snapshot on the port shows edges of the cycle SNAP_TO_CYCLE back, so
+  // the configuration is delayed to match and travels with it from here on.
+  fe_cfg_t [NUM_CHANNELS-1:0] fe_cfg_now;
+  fe_cfg_t [CFG_DELAY-1:0][NUM_CHANNELS-1:0] fe_cfg_r;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_fe_cfg
+    assign fe_cfg_now[channel] = '{
+            enable: cfg.ch_en[channel],
+            edge_mode: cfg.edge_mode,
+            res: cfg.res,
+            bypass: (cfg.cal_mode == CAL_BYPASS),
+            tot_max: cfg.tot_max,
+            tdl_span: cfg.tdl_span
+        };
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_cfg_r <= '0;
+    end else begin
+      fe_cfg_r[0] <= fe_cfg_now;
+      for (int stage = 1; stage < CFG_DELAY; stage++) begin
+        fe_cfg_r[stage] <= fe_cfg_r[stage-1];
+      end
+    end
+  end
+
+  // GROUPS
+  tbl_req_t [NUM_GROUPS-1:0] tbl_req;
+  tbl_rsp_t [NUM_GROUPS-1:0] tbl_rsp;
+  logic [NUM_GROUPS-1:0] grp_valid;
+  grp_word_t [NUM_GROUPS-1:0] grp_word;
+  logic [NUM_GROUPS-1:0] grp_ready;
+  logic [NUM_CHANNELS-1:0][LOST_W-1:0] group_lost;
+  logic [NUM_GROUPS-1:0] snoop_valid;
+  logic [NUM_GROUPS-1:0][CHAN_W-1:0] snoop_channel;
+  logic [NUM_GROUPS-1:0][CODE_W-1:0] snoop_code;
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    localparam int FIRST = group * GROUP_SIZE;
+
+    tw_group #(
+        .NUM_TAPS     (NUM_TAPS),
+        .CHANNELS     (GROUP_SIZE),
+        .FIRST_CHANNEL(FIRST)
+    ) u_group (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_count        (count),
+        .i_snapshot     (i_tdl_snapshot[FIRST*NUM_TAPS+:GROUP_SIZE*NUM_TAPS]),
+        .i_fe_cfg       (fe_cfg_r[CFG_DELAY-1][FIRST+:GROUP_SIZE]),
+        .o_tbl_req      (tbl_req[group]),
+        .i_tbl_rsp      (tbl_rsp[group]),
+        .o_word_valid   (grp_valid[group]),
+        .o_word         (grp_word[group]),
+        .i_word_ready   (grp_ready[group]),
+        .o_lost_inc     (group_lost[FIRST+:GROUP_SIZE]),
+        .o_enc_err      (enc_err[FIRST+:GROUP_SIZE]),
+        .o_snoop_valid  (snoop_valid[group]),
+        .o_snoop_channel(snoop_channel[group]),
+        .o_snoop_code   (snoop_code[group])
+    );
+  end
+
+  // TABLE STORE
+  logic spare_ready;
+  logic [NUM_CHANNELS-1:0] table_valid;
+
+  tw_table_store #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_GROUPS  (NUM_GROUPS)
+  ) u_tables (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_req             (tbl_req),
+      .o_rsp             (tbl_rsp),
+      .i_cal_wr_en       (1'b0),
+      .i_cal_wr_addr     ('0),
+      .i_cal_wr_data     ('0),
+      .i_cal_swap        (1'b0),
+      .i_cal_swap_channel('0),
+      .o_spare_ready     (spare_ready),
+      .i_invalidate      (1'b0),
+      .o_table_valid     (table_valid)
+  );
+
+  // MERGER
+  logic merge_valid;
+  logic [WORD_W-1:0] merge_word;
+  logic merge_ready;
+  logic [NUM_CHANNELS-1:0] drain_lost;
+
+  tw_frame_merger #(
+      .NUM_GROUPS  (NUM_GROUPS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_merger (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_count      (count),
+      .i_grp_valid  (grp_valid),
+      .i_grp_word   (grp_word),
+      .o_grp_ready  (grp_ready),
+      .o_word_valid (merge_valid),
+      .o_word       (merge_word),
+      .i_word_ready (merge_ready),
+      .o_drain_lost (drain_lost)
+  );
+
+  // LOSS ACCOUNTING
+  logic [LOSS_SUM_W-1:0] lost_sum;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_lost
+    assign lost_inc[channel] = group_lost[channel] + LOST_W'(drain_lost[channel]);
+  end
+
+  tw_loss_sum #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_loss_sum (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_lost_inc(lost_inc),
+      .o_sum     (lost_sum)
+  );
+
+  // FORMATTER
+  tw_formatter #(
+      .SUM_W(LOSS_SUM_W)
+  ) u_formatter (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_word_valid (merge_valid),
+      .i_word       (merge_word),
+      .o_word_ready (merge_ready),
+      .i_lost_inc   (lost_sum),
+      .o_axis_tdata (o_axis_tdata),
+      .o_axis_tvalid(o_axis_tvalid),
+      .o_axis_tlast (o_axis_tlast),
+      .i_axis_tready(i_axis_tready)
+  );
+
+  // TRIGGER INPUT
+  logic trigger_sync;
+  logic trigger_sync_r;
+
+  tw_sync u_trigger_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_trigger),
+      .o_sync (trigger_sync)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trigger_sync_r <= 1'b0;
+    end else begin
+      trigger_sync_r <= trigger_sync;
+    end
+  end
+
+  assign trig_seen = trigger_sync & ~trigger_sync_r;
+
+  // UNUSED UNTIL THE POWER CONTROLLER AND ENGINE ARE BUILT
+  logic unused;
+  assign unused = ^{i_test_mode, i_tdl_activity, spare_ready, table_valid, snoop_valid,
+                    snoop_channel, snoop_code, cfg};
+
+endmodule
