@@ -1,0 +1,266 @@
+// Frame merger: merges the group streams into one ordered word stream.
+module tw_frame_merger #(
+    parameter int NUM_GROUPS   = 8,
+    parameter int NUM_CHANNELS = 64
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic              [tw_pkg::COUNT_W-1:0] i_count,
+    input  logic              [     NUM_GROUPS-1:0] i_grp_valid,
+    input  tw_pkg::grp_word_t [     NUM_GROUPS-1:0] i_grp_word,
+    output logic              [     NUM_GROUPS-1:0] o_grp_ready,
+    output logic                                    o_word_valid,
+    output logic              [ tw_pkg::WORD_W-1:0] o_word,
+    input  logic                                    i_word_ready,
+    output logic              [   NUM_CHANNELS-1:0] o_drain_lost
+);
+
+  import tw_pkg::*;
+
+  localparam int GROUP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam logic [CYCLE_W-1:0] DEADLINE_CYCLE = CYCLE_W'(FRAME_DEADLINE);
+
+  typedef enum logic {
+    PHASE_HEADER,
+    PHASE_BODY
+  } phase_e;
+
+  // STATE
+  logic [FRAME_W-1:0] close_frame_r;  // oldest frame not yet closed
+  logic [FRAME_W-1:0] close_next_r;  // close_frame_r + 1
+  logic [FRAME_W-1:0] emit_frame_r;  // frame whose words are being sent
+  logic [NUM_GROUPS-1:0] marker_seen_r;
+  logic [GROUP_W-1:0] rr_next_r;  // first group in round-robin order
+  phase_e phase_r;
+  logic word_valid_r;
+  logic [WORD_W-1:0] word_r;
+
+  // GROUP HEAD CLASSIFICATION
+  logic [NUM_GROUPS-1:0] head_old;
+  logic [NUM_GROUPS-1:0] head_current;
+  logic [NUM_GROUPS-1:0] marker_take;
+  logic [NUM_GROUPS-1:0] hit_waiting;
+  logic [NUM_GROUPS-1:0] drain_hit;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [SEQ_W-1:0] seq_diff;
+      seq_diff = i_grp_word[g].seq - close_frame_r[SEQ_W-1:0];
+      head_old[g] = i_grp_valid[g] && seq_diff[SEQ_W-1];
+      head_current[g] = i_grp_valid[g] && (seq_diff == '0);
+      marker_take[g] = head_current[g] && i_grp_word[g].marker;
+      hit_waiting[g] = head_current[g] && !i_grp_word[g].marker;
+      drain_hit[g] = head_old[g] && !i_grp_word[g].marker;
+    end
+  end
+
+  // FRAME CLOSE
+  // The count steps by one every cycle and frames close in order no later
+  // than their deadline, so the count never passes a deadline unseen and an
+  // equality on the frame field is enough.
+  logic [FRAME_W-1:0] count_frame;
+  logic [CYCLE_W-1:0] count_cycle;
+  logic deadline;
+  logic markers_done;
+  logic close_now;
+
+  assign count_frame = i_count[COUNT_W-1:CYCLE_W];
+  assign count_cycle = i_count[CYCLE_W-1:0];
+  assign deadline = (count_frame == close_next_r) && (count_cycle >= DEADLINE_CYCLE);
+  assign markers_done = &(marker_seen_r | marker_take);
+  assign close_now = markers_done || deadline;
+
+  // SEQUENCE NUMBERING
+  // Headers and trailers take their type and number from here alone, so that
+  // events can later be sequenced through the same path.
+  logic seq_is_event;
+  logic [FRAME_W-1:0] seq_number;
+  logic [WORD_W-1:0] header_word;
+  trailer_word_t trailer_skeleton;
+
+  assign seq_is_event = 1'b0;
+  assign seq_number   = emit_frame_r;
+  assign header_word  = make_header_word(seq_is_event, 1'b0, '0, seq_number);
+
+  always_comb begin
+    trailer_skeleton = '0;
+    trailer_skeleton.tag = TAG_TRAILER;
+    trailer_skeleton.is_event = seq_is_event;
+  end
+
+  // OUTPUT SELECTION
+  logic emit_open;
+  logic advance;
+  logic [NUM_GROUPS-1:0] hit_eligible;
+  logic [NUM_GROUPS-1:0] grant;
+  logic [GROUP_W-1:0] grant_index;
+  logic send_header;
+  logic send_hit;
+  logic send_trailer;
+
+  assign emit_open = (emit_frame_r == close_frame_r);
+  assign advance = !word_valid_r || i_word_ready;
+  assign hit_eligible = (phase_r == PHASE_BODY && emit_open) ? hit_waiting : '0;
+
+  always_comb begin
+    grant = '0;
+    grant_index = '0;
+    for (int step = NUM_GROUPS - 1; step >= 0; step--) begin
+      int g;
+      g = int'(rr_next_r) + step;
+      if (g >= NUM_GROUPS) g = g - NUM_GROUPS;
+      if (hit_eligible[g]) begin
+        grant = '0;
+        grant[g] = 1'b1;
+        grant_index = GROUP_W'(unsigned'(g));
+      end
+    end
+  end
+
+  assign send_header = advance && (phase_r == PHASE_HEADER);
+  assign send_hit = advance && (|hit_eligible);
+  assign send_trailer = advance && (phase_r == PHASE_BODY) && !(|hit_eligible)
+      && (!emit_open || close_now);
+
+  logic [WORD_W-1:0] hit_word;
+
+  always_comb begin
+    grp_word_t granted;
+    granted = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (grant[g]) granted = granted | i_grp_word[g];
+    end
+    hit_word = make_hit_word(granted);
+  end
+
+  // GROUP READY AND DRAIN
+  // Drains and markers need no output slot, so they go ahead while the
+  // output is stalled.
+  assign o_grp_ready = i_rst_n ? (head_old | marker_take | (send_hit ? grant : '0)) : '0;
+
+  always_comb begin
+    o_drain_lost = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      int g;
+      g = c / GROUP_CHANNELS;
+      if (g < NUM_GROUPS) begin
+        o_drain_lost[c] = i_rst_n && drain_hit[g] && (i_grp_word[g].channel == CHAN_W'(unsigned'(c)));
+      end
+    end
+  end
+
+  // STATE UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_frame_r <= '0;
+      close_next_r  <= FRAME_W'(1);
+      marker_seen_r <= '0;
+    end else if (close_now) begin
+      close_frame_r <= close_next_r;
+      close_next_r  <= close_next_r + 1'b1;
+      marker_seen_r <= '0;
+    end else if (|marker_take) begin
+      marker_seen_r <= marker_seen_r | marker_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_frame_r <= '0;
+      phase_r <= PHASE_HEADER;
+    end else if (send_trailer) begin
+      emit_frame_r <= emit_frame_r + 1'b1;
+      phase_r <= PHASE_HEADER;
+    end else if (send_header) begin
+      phase_r <= PHASE_BODY;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_next_r <= '0;
+    end else if (send_hit) begin
+      rr_next_r <= (grant_index == GROUP_W'(unsigned'(NUM_GROUPS - 1))) ? '0 : grant_index + 1'b1;
+    end
+  end
+
+  // OUTPUT REGISTER
+  logic load_word;
+
+  assign load_word = send_header || send_hit || send_trailer;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_valid_r <= 1'b0;
+    end else if (advance) begin
+      word_valid_r <= load_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_word) begin
+      if (send_header) word_r <= header_word;
+      else if (send_hit) word_r <= hit_word;
+      else word_r <= trailer_skeleton;
+    end
+  end
+
+  assign o_word_valid = word_valid_r;
+  assign o_word = word_r;
+
+  // ASSERTIONS
+  logic [FRAME_W-1:0] last_number_r;
+  logic header_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) header_seen_r <= 1'b0;
+    else if (send_header) header_seen_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send_header) last_number_r <= seq_number;
+  end
+
+  output_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_word_valid && !i_word_ready |=> o_word_valid && $stable(
+      o_word
+  ));
+
+  one_send_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {send_header, send_hit, send_trailer}
+  ));
+
+  one_hit_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+
+  grant_is_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~hit_eligible) == '0);
+
+  emit_not_ahead_of_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_frame_r <= close_frame_r);
+
+  close_next_tracks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_next_r == close_frame_r + 1'b1);
+
+  header_numbers_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_header && header_seen_r |->
+      header_word[FRAME_W-1:0] == last_number_r + 1'b1);
+
+  first_header_is_frame_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_header && !header_seen_r |-> header_word[FRAME_W-1:0] == '0);
+
+  no_hit_sent_from_closed_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_hit |-> emit_open && phase_r == PHASE_BODY);
+
+  ready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_grp_ready == '0 && o_drain_lost == '0);
+
+  valid_low_after_reset :
+  assert property (@(posedge i_clk) $past(!i_rst_n) |-> !o_word_valid);
+
+endmodule
