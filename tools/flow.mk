@@ -1,1 +1,91 @@
 # Tool commands of the flow. Targets that name a tool live here.
+
+include syn/builds.mk
+
+FLOW_DIR := $(BUILD)/flow
+FLOW_LOGS := $(FLOW_DIR)/logs
+NPROC := $(shell nproc)
+CHECK := tools/check.sh
+KIT_SEQ_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+
+.PHONY: ci lint elab synth mutants mutants-draw
+
+ci:
+	@$(MAKE) --no-print-directory -k lint test elab
+
+# LINT
+LINT_CHECKS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) \
+	lint-verilator-clock-gate lint-slang-clock-gate
+
+lint: $(LINT_CHECKS)
+
+lint-verilator-%:
+	@$(CHECK) lint.verilator.$* $(FLOW_LOGS) \
+		verilator --lint-only -Wall syn/lint.vlt -Irtl --top-module $(TOP) \
+		$(addprefix -G,$(PARAMS_$*)) -f $(RTL_LIST) $(MACRO_MODELS)
+
+lint-slang-%:
+	@$(CHECK) lint.slang.$* $(FLOW_LOGS) \
+		slang -Werror --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST) \
+		$(addprefix -v ,$(MACRO_MODELS))
+
+# The ASAP7 gate is read with the kit's cell model so that its pins are
+# checked. The slang run only parses it because the kit model is not
+# SystemVerilog that slang accepts.
+lint-verilator-clock-gate:
+	@$(CHECK) lint.verilator.clock-gate $(FLOW_LOGS) \
+		verilator --lint-only -Wall syn/lint.vlt --top-module tw_clock_gate \
+		$(SYN_CLOCK_GATE) -v $(KIT_SEQ_MODEL)
+
+lint-slang-clock-gate:
+	@$(CHECK) lint.slang.clock-gate $(FLOW_LOGS) \
+		slang -Werror --ignore-unknown-modules --top tw_clock_gate $(SYN_CLOCK_GATE)
+
+# ELABORATION
+# The behavioral clock gate is the one intended latch, so it stays a black
+# box. The macro models are trusted and not judged.
+elab:
+	@$(CHECK) elab.full $(FLOW_LOGS) \
+		gatesyn --run-record $(FLOW_DIR)/elab.run.json lint --top $(TOP) \
+		--rules chip --no-latches --blackbox tw_clock_gate \
+		--clock i_clk --reset i_rst_n $(addprefix --ours ,$(MACRO_MODELS)) \
+		$(addprefix -G,$(PARAMS_full)) -f $(RTL_LIST)
+
+# SYNTHESIS
+# The file list swaps the behavioral clock gate for the ASAP7 one.
+$(FLOW_DIR)/synth.f: $(RTL_LIST) syn/builds.mk
+	@mkdir -p $(@D)
+	sed 's|^rtl/tw_clock_gate\.sv$$|$(SYN_CLOCK_GATE)|' $< >$@
+
+SYNTH_WORDS = $(addprefix lib=,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	$(addprefix dont_use=,$(DONT_USE)) threads=$(NPROC)
+
+synth-%: $(FLOW_DIR)/synth.f
+	@rm -rf $(FLOW_DIR)/synth-$*
+	@mkdir -p $(FLOW_DIR)/synth-$*
+	@$(CHECK) synth.$* $(FLOW_LOGS) \
+		gatesyn --run-record $(FLOW_DIR)/synth-$*/run.json tools/synth.tcl $(TOP) \
+		$(FLOW_DIR)/synth-$* syn/constraints.sdc $< $(SYNTH_WORDS) \
+		$(addprefix param=,$(PARAMS_$*))
+	@grep -h "FLOW-04[012]" $(FLOW_LOGS)/synth.$*.log || true
+	@cat $(FLOW_DIR)/synth-$*/results.rpt
+
+synth: synth-full
+
+
+# TESTBENCH BUILD
+# Compiles one testbench in both simulators without running it, so that a
+# mutant that does not build is told apart from one that a test kills.
+tb-build-%:
+	@$(CHECK) tb-build.$*.poppy $(FLOW_LOGS) \
+		poppy sim --lint-only -Irtl -f dv/tb/$*/files.f --top tb_$*
+	@$(CHECK) tb-build.$*.verilator $(FLOW_LOGS) \
+		verilator --lint-only --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+		-Irtl -f dv/tb/$*/files.f --top-module tb_$*
+
+# MUTANTS
+mutants:
+	dv/mutants/run_mutants.sh dv/mutants/mutants.tsv $(FLOW_DIR)/mutants
+
+mutants-draw:
+	dv/mutants/draw_mutants.py dv/mutants/mutants.tsv
