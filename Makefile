@@ -2,6 +2,7 @@ BUILD ?= build
 TESTS ?= $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb/*/runs.txt))))
 
 include tools/flow.mk
+.DEFAULT_GOAL := all
 
 .PHONY: all test lint elab clean
 

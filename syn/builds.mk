@@ -1,0 +1,27 @@
+# SHIPPED BUILDS
+TOP := tw_tdc
+RTL_LIST := rtl/tw_tdc.f
+MACRO_MODELS := dv/models/fakeram7_128x64.sv dv/models/fakeregfile_128x64.sv
+SYN_CLOCK_GATE := syn/tw_clock_gate_asap7.sv
+
+BUILDS := full layout formal
+PARAMS_full := NUM_CHANNELS=64 NUM_TAPS=384
+PARAMS_layout := NUM_CHANNELS=8 NUM_TAPS=384
+PARAMS_formal := NUM_CHANNELS=2 NUM_TAPS=16
+
+# ASAP7 SLOW CORNER
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+# Macro libraries come last because they are in ns and the first file sets the
+# time unit.
+MACRO_LIBS := \
+	$(ASAP7_LIB_DIR)/fakeram7_128x64.lib \
+	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+# Fractional-drive cells are left out as the platform does. ICG stays usable
+# because the clock gate wrapper instantiates it.
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
