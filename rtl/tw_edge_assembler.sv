@@ -1,0 +1,542 @@
+// Per-channel new-edge classification, coarse correction and edge modes.
+module tw_edge_assembler #(
+    parameter int NUM_TAPS  = tw_pkg::NUM_TAPS_MAX,
+    parameter int IMAGE_TOL = (NUM_TAPS >= 128) ? 8 : 1  // taps of INL allowed on an image
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic             [tw_pkg::STAMP_W-1:0] i_count,
+    input  tw_pkg::enc_out_t                       i_enc,
+    input  tw_pkg::fe_cfg_t                        i_cfg,
+    output logic             [                1:0] o_rec_valid,
+    output tw_pkg::fe_rec_t  [                1:0] o_rec,
+    output logic                                   o_tot_open,
+    output logic             [tw_pkg::STAMP_W-1:0] o_tot_stamp,
+    output logic                                   o_enc_err
+);
+
+  import tw_pkg::*;
+
+  localparam int ACC_W = CODE_W + 2;  // span filters keep two fraction bits
+  localparam int DIFF_W = CODE_W + 2;
+  localparam int AGE_W = TOT_CYC_W + 1;
+  localparam int P0_NEAR_TAPS = 2;
+  localparam logic [STAMP_W-1:0] STAMP_OFFSET = STAMP_W'(ENC_LATENCY + SNAP_TO_CYCLE);
+  localparam logic signed [DIFF_W-1:0] TOL = DIFF_W'(IMAGE_TOL);
+
+  typedef struct packed {
+    logic               valid;
+    logic               rise;
+    logic               late;
+    logic [STAMP_W-1:0] stamp;
+    logic [CODE_W-1:0]  code;
+  } new_edge_t;
+
+  // STAGE A: INPUT REGISTER
+  enc_out_t               enc_a;
+  fe_cfg_t                cfg_a;
+  logic     [STAMP_W-1:0] stamp_a;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_a   <= '0;
+      cfg_a   <= '0;
+      stamp_a <= '0;
+    end else begin
+      enc_a   <= i_enc;
+      cfg_a   <= i_cfg;
+      stamp_a <= i_count - STAMP_OFFSET;
+    end
+  end
+
+  // STAGE B: CLASSIFICATION STATE
+  logic                          history_r;  // previous snapshot was enabled
+  logic                          level_r;
+  logic [       1:0]             prev_count_r;
+  logic [       1:0][CODE_W-1:0] prev_pos_r;  // raw positions, [0] nearest tap 0
+  logic [ ACC_W-1:0]             span_acc_r;
+  logic [ ACC_W-1:0]             p0_acc_r;
+  logic                          p0_measured_r;
+  logic                          cfg_seen_r;
+  logic [CODE_W-1:0]             span_cfg_r;
+  res_e                          res_cfg_r;
+
+  // Span and P0 restart
+  logic                          restart;
+  logic [CODE_W-1:0]             span;
+  logic [CODE_W-1:0]             p0;
+  logic                          p0_valid;
+
+  assign restart  = !cfg_seen_r || (cfg_a.tdl_span != span_cfg_r) || (cfg_a.res != res_cfg_r);
+  assign span     = restart ? cfg_a.tdl_span : span_acc_r[ACC_W-1:2];
+  assign p0       = p0_acc_r[ACC_W-1:2];
+  assign p0_valid = p0_measured_r && !restart;
+
+  // Image match
+  logic [1:0] match;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      logic signed [DIFF_W-1:0] distance;
+      match[i] = 1'b0;
+      for (int j = 0; j < 2; j++) begin
+        distance = $signed({2'b00, enc_a.pos[i]}) - $signed({2'b00, span}) -
+            $signed({2'b00, prev_pos_r[j]});
+        if ((2'(j) < prev_count_r) && (distance >= -TOL) && (distance <= TOL)) begin
+          match[i] = enc_a.found[i];
+        end
+      end
+    end
+  end
+
+  // New-edge count
+  logic [1:0] visible;
+  logic [1:0] matched;
+  logic [1:0] old_count;
+  logic [1:0] new_by_match;
+  logic       parity;
+  logic [1:0] new_count;
+  logic       contradiction;
+
+  assign visible = 2'(enc_a.found[0]) + 2'(enc_a.found[1]) + 2'(enc_a.more);
+  assign matched = 2'(match[0]) + 2'(match[1]) + 2'(enc_a.more);
+  assign old_count = (matched < prev_count_r) ? matched : prev_count_r;
+  assign new_by_match = visible - old_count;
+  assign parity = enc_a.level ^ level_r;
+
+  always_comb begin
+    new_count     = 2'd0;
+    contradiction = 1'b0;
+    if (!cfg_a.enable) begin
+      new_count = 2'd0;
+    end else if (!history_r) begin
+      new_count     = (visible > 2'd2) ? 2'd2 : visible;
+      contradiction = (visible > 2'd2);
+    end else if (!parity) begin
+      // An unmatched lone transition under even parity is an image whose
+      // position the span did not predict well, so it is taken as old.
+      case (new_by_match)
+        2'd0, 2'd1: new_count = 2'd0;
+        2'd2: new_count = 2'd2;
+        default: begin
+          new_count     = 2'd2;
+          contradiction = 1'b1;
+        end
+      endcase
+    end else begin
+      case (new_by_match)
+        2'd0: begin
+          new_count     = enc_a.found[0] ? 2'd1 : 2'd0;
+          contradiction = 1'b1;
+        end
+        2'd1: new_count = 2'd1;
+        2'd2: begin
+          new_count     = (prev_count_r > old_count) ? 2'd1 : 2'd2;
+          contradiction = 1'b1;
+        end
+        default: begin
+          new_count     = 2'd2;
+          contradiction = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Coarse correction
+  new_edge_t [1:0] candidate;  // per visible transition, [0] nearest tap 0
+  new_edge_t [1:0] edge_nxt;  // [0] older
+  logic            snap_err;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      candidate[i].valid = 1'b1;
+      candidate[i].rise  = enc_a.rise[i];
+      candidate[i].late  = p0_valid && (enc_a.pos[i] >= p0);
+      candidate[i].stamp = candidate[i].late ? stamp_a - 1'b1 : stamp_a;
+      candidate[i].code  = candidate[i].late ? enc_a.pos[i] - p0 : enc_a.pos[i];
+    end
+  end
+
+  always_comb begin
+    edge_nxt = '0;
+    case (new_count)
+      2'd1: edge_nxt[0] = candidate[0];
+      2'd2: begin
+        edge_nxt[0] = candidate[1];
+        edge_nxt[1] = candidate[0];
+      end
+      default: edge_nxt = '0;
+    endcase
+  end
+
+  assign snap_err = cfg_a.enable && (enc_a.err || contradiction);
+
+  // Span and P0 measurement
+  logic              lone_image;
+  logic [CODE_W-1:0] sample;
+  logic [ ACC_W-1:0] span_acc_nxt;
+  logic [ ACC_W-1:0] p0_acc_nxt;
+
+  assign lone_image = cfg_a.enable && history_r && !parity && enc_a.found[0] && !enc_a.found[1] &&
+      !enc_a.more && !enc_a.err && (prev_count_r == 2'd1) && (enc_a.pos[0] > prev_pos_r[0]);
+  assign sample = enc_a.pos[0] - prev_pos_r[0];
+  assign span_acc_nxt = span_acc_r - (span_acc_r >> 2) + ACC_W'(sample);
+  assign p0_acc_nxt = p0_measured_r ? p0_acc_r - (p0_acc_r >> 2) + ACC_W'(sample) : {sample, 2'b10};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_seen_r    <= 1'b0;
+      span_cfg_r    <= '0;
+      res_cfg_r     <= RES_FULL;
+      span_acc_r    <= '0;
+      p0_acc_r      <= '0;
+      p0_measured_r <= 1'b0;
+    end else begin
+      cfg_seen_r <= 1'b1;
+      span_cfg_r <= cfg_a.tdl_span;
+      res_cfg_r  <= cfg_a.res;
+      if (restart) begin
+        span_acc_r    <= {cfg_a.tdl_span, 2'b10};
+        p0_acc_r      <= {cfg_a.tdl_span, 2'b10};
+        p0_measured_r <= 1'b0;
+      end else if (lone_image) begin
+        span_acc_r <= span_acc_nxt;
+        if (prev_pos_r[0] <= CODE_W'(P0_NEAR_TAPS)) begin
+          p0_acc_r      <= p0_acc_nxt;
+          p0_measured_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Parity history and previous new edges
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_r    <= 1'b0;
+      level_r      <= 1'b0;
+      prev_count_r <= '0;
+      prev_pos_r   <= '0;
+    end else begin
+      history_r    <= cfg_a.enable;
+      level_r      <= enc_a.level;
+      prev_count_r <= new_count;
+      prev_pos_r   <= enc_a.pos;
+    end
+  end
+
+  // Stage B output register
+  new_edge_t  [          1:0] edge_b;
+  logic                       err_b;
+  logic                       enable_b;
+  edge_mode_e                 edge_mode_b;
+  logic                       bypass_b;
+  logic       [TOT_CYC_W-1:0] tot_max_b;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_b      <= '0;
+      err_b       <= 1'b0;
+      enable_b    <= 1'b0;
+      edge_mode_b <= EMODE_LEAD;
+      bypass_b    <= 1'b0;
+      tot_max_b   <= '0;
+    end else begin
+      edge_b      <= edge_nxt;
+      err_b       <= snap_err;
+      enable_b    <= cfg_a.enable;
+      edge_mode_b <= cfg_a.edge_mode;
+      bypass_b    <= cfg_a.bypass;
+      tot_max_b   <= cfg_a.tot_max;
+    end
+  end
+
+  // STAGE C: EDGE MODES AND TOT PAIRING
+  logic                  open_r;
+  new_edge_t             lead_r;
+  logic                  lead_err_r;
+  logic      [AGE_W-1:0] age_r;  // nominal cycle of the next snapshot minus leading stamp
+  logic                  drop_fall_r;  // trailing edge of an overflowed pulse still to come
+
+  logic                  tot_mode;
+  logic      [AGE_W-1:0] tot_max;
+  fe_rec_t   [      3:0] cand;
+  logic      [      3:0] cand_valid;
+  logic                  open_nxt;
+  new_edge_t             lead_nxt;
+  logic                  lead_err_nxt;
+  logic                  fresh;  // leading edge opened by this snapshot
+  logic                  drop_fall_nxt;
+  logic                  orphan;
+  logic      [AGE_W-1:0] age_now;
+  logic      [AGE_W-1:0] age_nxt;
+
+  assign tot_mode = enable_b && (edge_mode_b == EMODE_TOT);
+  assign tot_max  = AGE_W'(tot_max_b);
+
+  function automatic fe_rec_t single_record(input logic rise, input logic [STAMP_W-1:0] stamp,
+                                            input logic [CODE_W-1:0] code, input logic err,
+                                            input logic bypass);
+    fe_rec_t record;
+    record           = '0;
+    record.edge_type = rise ? EDGE_LEAD : EDGE_TRAIL;
+    record.stamp     = stamp;
+    record.code      = code;
+    record.enc_err   = err;
+    record.bypass    = bypass;
+    return record;
+  endfunction
+
+  function automatic fe_rec_t pulse_record(
+      input logic [STAMP_W-1:0] stamp, input logic [CODE_W-1:0] code,
+      input logic [TOT_CYC_W-1:0] width, input logic [CODE_W-1:0] trail_code, input logic overflow,
+      input logic err, input logic bypass);
+    fe_rec_t record;
+    record            = '0;
+    record.edge_type  = EDGE_TOT;
+    record.stamp      = stamp;
+    record.code       = code;
+    record.tot_cycles = width;
+    record.trail_code = trail_code;
+    record.enc_err    = err;
+    record.tot_ovf    = overflow;
+    record.bypass     = bypass;
+    return record;
+  endfunction
+
+  always_comb begin
+    logic [AGE_W-1:0] width;
+    cand          = '0;
+    cand_valid    = '0;
+    open_nxt      = open_r;
+    lead_nxt      = lead_r;
+    lead_err_nxt  = lead_err_r;
+    fresh         = 1'b0;
+    drop_fall_nxt = drop_fall_r && tot_mode;
+    orphan        = 1'b0;
+    width         = '0;
+
+    // Leaving TOT mode or disable
+    if (!tot_mode && open_r) begin
+      cand[0] = pulse_record(lead_r.stamp, lead_r.code, tot_max_b, '0, 1'b1, lead_err_r | err_b,
+                             bypass_b);
+      cand_valid[0] = 1'b1;
+      open_nxt = 1'b0;
+    end
+
+    // New edges, older first
+    for (int k = 0; k < 2; k++) begin
+      if (edge_b[k].valid) begin
+        if (!tot_mode) begin
+          cand[k+1] =
+              single_record(edge_b[k].rise, edge_b[k].stamp, edge_b[k].code, err_b, bypass_b);
+          cand_valid[k+1] = edge_b[k].rise || (edge_mode_b == EMODE_LEAD_TRAIL);
+        end else if (edge_b[k].rise) begin
+          if (open_nxt) begin
+            cand[k+1] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1,
+                                     lead_err_nxt | err_b, bypass_b);
+            cand_valid[k+1] = 1'b1;
+          end
+          open_nxt      = 1'b1;
+          lead_nxt      = edge_b[k];
+          lead_err_nxt  = err_b;
+          fresh         = 1'b1;
+          drop_fall_nxt = 1'b0;
+        end else if (open_nxt) begin
+          width = fresh ? AGE_W'(lead_nxt.late && !edge_b[k].late) : age_r - AGE_W'(edge_b[k].late);
+          if (width > tot_max) begin
+            cand[k+1] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1,
+                                     lead_err_nxt | err_b, bypass_b);
+          end else begin
+            cand[k+1] = pulse_record(
+              lead_nxt.stamp,
+              lead_nxt.code,
+              TOT_CYC_W'(width),
+              edge_b[k].code,
+              1'b0,
+              lead_err_nxt | err_b,
+              bypass_b
+            );
+          end
+          cand_valid[k+1] = 1'b1;
+          open_nxt        = 1'b0;
+        end else if (drop_fall_nxt) begin
+          drop_fall_nxt = 1'b0;
+        end else begin
+          orphan = 1'b1;
+        end
+      end
+    end
+
+    // Overflow of a pulse still open
+    age_now = fresh ? AGE_W'(lead_nxt.late) : age_r;
+    if (tot_mode && open_nxt && (age_now > tot_max)) begin
+      cand[3] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1,
+                             lead_err_nxt | err_b, bypass_b);
+      cand_valid[3] = 1'b1;
+      open_nxt = 1'b0;
+      drop_fall_nxt = 1'b1;
+    end
+  end
+
+  assign age_nxt = fresh ? (lead_nxt.late ? AGE_W'(2) : AGE_W'(1)) :
+      ((&age_r) ? age_r : age_r + 1'b1);
+
+  // Output packing
+  fe_rec_t [1:0] rec_nxt;
+  logic    [1:0] rec_valid_nxt;
+  logic          rec_dropped;
+
+  always_comb begin
+    logic [2:0] placed;
+    rec_nxt       = '0;
+    rec_valid_nxt = '0;
+    rec_dropped   = 1'b0;
+    placed        = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (cand_valid[k]) begin
+        if (placed == 3'd0) begin
+          rec_nxt[0]       = cand[k];
+          rec_valid_nxt[0] = 1'b1;
+        end else if (placed == 3'd1) begin
+          rec_nxt[1]       = cand[k];
+          rec_valid_nxt[1] = 1'b1;
+        end else begin
+          // Only the first snapshot after leaving TOT mode for LEAD_TRAIL
+          // can carry three records. The newest edge is dropped and the
+          // snapshot counted as erroneous, because the ports take two.
+          rec_dropped = 1'b1;
+        end
+        placed = placed + 1'b1;
+      end
+    end
+  end
+
+  // Open pulse seen by span completion
+  logic               tot_open_nxt;
+  logic [STAMP_W-1:0] tot_stamp_nxt;
+
+  always_comb begin
+    tot_open_nxt  = open_nxt;
+    tot_stamp_nxt = lead_nxt.stamp;
+    if (rec_valid_nxt[1] && (rec_nxt[1].edge_type == EDGE_TOT)) begin
+      tot_open_nxt  = 1'b1;
+      tot_stamp_nxt = rec_nxt[1].stamp;
+    end
+    if (rec_valid_nxt[0] && (rec_nxt[0].edge_type == EDGE_TOT)) begin
+      tot_open_nxt  = 1'b1;
+      tot_stamp_nxt = rec_nxt[0].stamp;
+    end
+  end
+
+  // Stage C registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r      <= 1'b0;
+      lead_r      <= '0;
+      lead_err_r  <= 1'b0;
+      age_r       <= '0;
+      drop_fall_r <= 1'b0;
+      o_rec_valid <= '0;
+      o_enc_err   <= 1'b0;
+      o_tot_open  <= 1'b0;
+    end else begin
+      open_r      <= open_nxt;
+      drop_fall_r <= drop_fall_nxt;
+      o_rec_valid <= rec_valid_nxt;
+      o_enc_err   <= err_b || orphan || rec_dropped;
+      o_tot_open  <= tot_open_nxt;
+      if (open_nxt) begin
+        lead_r     <= lead_nxt;
+        lead_err_r <= lead_err_nxt;
+        age_r      <= age_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_valid_nxt[0]) begin
+      o_rec[0] <= rec_nxt[0];
+    end
+    if (rec_valid_nxt[1]) begin
+      o_rec[1] <= rec_nxt[1];
+    end
+    if (tot_open_nxt) begin
+      o_tot_stamp <= tot_stamp_nxt;
+    end
+  end
+
+  // ASSERTIONS
+  function automatic logic not_after(input logic [STAMP_W-1:0] earlier,
+                                     input logic [STAMP_W-1:0] later);
+    logic [STAMP_W-1:0] distance;
+    distance = later - earlier;
+    return !distance[STAMP_W-1];
+  endfunction
+
+  property p_enc_found_ordered;
+    @(posedge i_clk) disable iff (!i_rst_n) i_enc.found[1] |-> i_enc.found[0];
+  endproperty
+  a_enc_found_ordered :
+  assert property (p_enc_found_ordered);
+
+  property p_disabled_encoder_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_cfg.enable |-> (i_enc == '0);
+  endproperty
+  a_disabled_encoder_quiet :
+  assert property (p_disabled_encoder_quiet);
+
+  property p_records_packed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rec_valid[1] |-> o_rec_valid[0];
+  endproperty
+  a_records_packed :
+  assert property (p_records_packed);
+
+  property p_records_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) (&o_rec_valid) |-> not_after(
+        o_rec[0].stamp, o_rec[1].stamp
+    );
+  endproperty
+  a_records_in_order :
+  assert property (p_records_in_order);
+
+  property p_code_on_line(int slot);
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_rec_valid[slot] |-> (o_rec[slot].code < CODE_W'(NUM_TAPS));
+  endproperty
+  a_code_on_line_0 :
+  assert property (p_code_on_line(0));
+  a_code_on_line_1 :
+  assert property (p_code_on_line(1));
+
+  property p_tot_record_covered(int slot);
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_rec_valid[slot] && (o_rec[slot].edge_type == EDGE_TOT) |-> o_tot_open &&
+        not_after(
+        o_tot_stamp, o_rec[slot].stamp
+    );
+  endproperty
+  a_tot_record_covered_0 :
+  assert property (p_tot_record_covered(0));
+  a_tot_record_covered_1 :
+  assert property (p_tot_record_covered(1));
+
+  property p_overflow_without_trail;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_rec_valid[0] && o_rec[0].tot_ovf |-> (o_rec[0].trail_code == '0);
+  endproperty
+  a_overflow_without_trail :
+  assert property (p_overflow_without_trail);
+
+  property p_open_pulse_reported;
+    @(posedge i_clk) disable iff (!i_rst_n) open_r |-> o_tot_open;
+  endproperty
+  a_open_pulse_reported :
+  assert property (p_open_pulse_reported);
+
+  property p_no_pulse_when_disabled;
+    @(posedge i_clk) disable iff (!i_rst_n) !enable_b |=> !open_r;
+  endproperty
+  a_no_pulse_when_disabled :
+  assert property (p_no_pulse_when_disabled);
+
+endmodule
