@@ -1,0 +1,175 @@
+// Derandomizer FIFO of one channel, two writes and one read a cycle.
+module tw_chan_fifo (
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic            [                   1:0] i_wr_valid,
+    input  tw_pkg::fe_rec_t [                   1:0] i_wr_rec,
+    output logic                                     o_head_valid,
+    output tw_pkg::fe_rec_t                          o_head,
+    input  logic                                     i_pop,
+    output logic            [tw_pkg::LOST_INC_W-1:0] o_drop_count,
+    output logic                                     o_empty
+);
+
+  import tw_pkg::fe_rec_t;
+  import tw_pkg::FIFO_DEPTH;
+  import tw_pkg::LOST_INC_W;
+
+  localparam int PTR_W = $clog2(FIFO_DEPTH);
+  localparam int OCC_W = $clog2(FIFO_DEPTH + 1);
+
+  fe_rec_t [FIFO_DEPTH-1:0] entry_r;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [OCC_W-1:0] occupancy_r;
+  logic head_valid_r;
+  fe_rec_t head_r;
+
+  logic pop;
+  logic [OCC_W-1:0] kept;
+  logic [OCC_W-1:0] room;
+  logic [1:0] accept;
+  logic [1:0] accept_count;
+  logic [PTR_W-1:0] second_ptr;
+  logic [PTR_W-1:0] behind_ptr;
+  logic [PTR_W-1:0] rd_ptr_nxt;
+  logic [PTR_W-1:0] wr_ptr_nxt;
+  logic [OCC_W-1:0] occupancy_nxt;
+  logic [FIFO_DEPTH-1:0] entry_load;
+  fe_rec_t [FIFO_DEPTH-1:0] entry_nxt;
+  fe_rec_t first_write;
+  fe_rec_t next_stored;
+  logic head_load;
+  fe_rec_t head_nxt;
+
+  // ADMISSION
+  // The popped slot is free for this cycle's writes.
+  assign pop  = i_pop && head_valid_r;
+  assign kept = occupancy_r - OCC_W'(pop);
+  assign room = OCC_W'(FIFO_DEPTH) - kept;
+
+  always_comb begin
+    accept[0] = i_wr_valid[0] && (room != '0);
+    accept[1] = i_wr_valid[1] && (room > OCC_W'(accept[0]));
+    accept_count = 2'(accept[0]) + 2'(accept[1]);
+    o_drop_count = LOST_INC_W'(2'(i_wr_valid[0]) + 2'(i_wr_valid[1]) - accept_count);
+  end
+
+  // STORAGE WRITE
+  assign second_ptr = wr_ptr_r + PTR_W'(accept[0]);
+
+  always_comb begin
+    for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
+      entry_load[slot] = 1'b0;
+      entry_nxt[slot]  = i_wr_rec[0];
+      if (accept[0] && wr_ptr_r == PTR_W'(slot)) begin
+        entry_load[slot] = 1'b1;
+      end
+      if (accept[1] && second_ptr == PTR_W'(slot)) begin
+        entry_load[slot] = 1'b1;
+        entry_nxt[slot]  = i_wr_rec[1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
+      if (entry_load[slot]) begin
+        entry_r[slot] <= entry_nxt[slot];
+      end
+    end
+  end
+
+  // POINTERS
+  assign wr_ptr_nxt = wr_ptr_r + PTR_W'(accept_count);
+  assign rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
+  assign occupancy_nxt = kept + OCC_W'(accept_count);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      occupancy_r <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      rd_ptr_r <= rd_ptr_nxt;
+      occupancy_r <= occupancy_nxt;
+    end
+  end
+
+  // HEAD REGISTER
+  // The head mirrors the entry at the read pointer. When nothing stays
+  // stored, it is loaded straight from the write port, because that entry is
+  // only being written in this cycle.
+  assign first_write = accept[0] ? i_wr_rec[0] : i_wr_rec[1];
+  assign behind_ptr  = rd_ptr_r + PTR_W'(1);
+  assign next_stored = entry_r[behind_ptr];
+
+  always_comb begin
+    if (kept == '0) begin
+      head_load = accept != '0;
+      head_nxt  = first_write;
+    end else begin
+      head_load = pop;
+      head_nxt  = next_stored;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= occupancy_nxt != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      head_r <= head_nxt;
+    end
+  end
+
+  assign o_head_valid = head_valid_r;
+  assign o_head = head_r;
+  assign o_empty = !head_valid_r;
+
+  // ASSERTIONS
+  a_no_pop_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> head_valid_r);
+
+  a_occupancy_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy_r <= OCC_W'(FIFO_DEPTH));
+
+  a_head_valid_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r == (occupancy_r != '0));
+
+  a_pointers_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_ptr_r == PTR_W'(rd_ptr_r + occupancy_r));
+
+  a_head_is_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r |-> head_r == entry_r[rd_ptr_r]);
+
+  a_head_held_until_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r && !i_pop |=> head_valid_r && $stable(
+      head_r
+  ));
+
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept == 2'b11 |=> entry_r[$past(
+      second_ptr
+  )] == $past(
+      i_wr_rec[1]
+  ) && entry_r[$past(
+      wr_ptr_r
+  )] == $past(
+      i_wr_rec[0]
+  ));
+
+  a_drop_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drop_count != '0 |-> occupancy_nxt == OCC_W'(FIFO_DEPTH));
+
+endmodule

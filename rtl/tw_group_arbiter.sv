@@ -1,0 +1,265 @@
+// Round-robin arbiter over the FIFO heads of one channel group.
+module tw_group_arbiter #(
+    parameter int CHANNELS      = tw_pkg::GROUP_CHANNELS,
+    parameter int FIRST_CHANNEL = 0
+) (
+    input  logic                                                        i_clk,
+    input  logic                                                        i_rst_n,
+    input  logic             [tw_pkg::STAMP_W-1:0]                      i_count,
+    input  logic             [       CHANNELS-1:0]                      i_head_valid,
+    input  tw_pkg::fe_rec_t  [       CHANNELS-1:0]                      i_head,
+    output logic             [       CHANNELS-1:0]                      o_pop,
+    output logic             [       CHANNELS-1:0]                      o_age_drop,
+    input  logic             [       CHANNELS-1:0]                      i_tot_open,
+    input  logic             [       CHANNELS-1:0][tw_pkg::STAMP_W-1:0] i_tot_stamp,
+    output logic                                                        o_rec_valid,
+    output tw_pkg::arb_rec_t                                            o_rec,
+    input  logic                                                        i_rec_ready,
+    output logic             [tw_pkg::STAMP_W-1:0]                      o_oldest_stamp
+);
+
+  import tw_pkg::fe_rec_t;
+  import tw_pkg::arb_rec_t;
+  import tw_pkg::STAMP_W;
+  import tw_pkg::CHAN_W;
+  import tw_pkg::AGE_LIMIT;
+  import tw_pkg::FE_LATENCY;
+
+  localparam int INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int AGE_LIMIT_LOG2 = $clog2(AGE_LIMIT);
+
+  // Oldest-stamp reduction tree, leaves: TOT stamps, heads, output register
+  localparam int LEAVES = 2 * CHANNELS + 1;
+  localparam int LEVEL1 = (LEAVES + 1) / 2;
+  localparam int LEVEL2 = (LEVEL1 + 1) / 2;
+  localparam int LEVEL3 = (LEVEL2 + 1) / 2;
+  localparam int LEVEL4 = (LEVEL3 + 1) / 2;
+  localparam int LEVEL5 = (LEVEL4 + 1) / 2;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  // BUILD CHECKS
+  if (LEVEL5 != 1) begin : g_too_many_channels
+    $error("tw_group_arbiter: the oldest-stamp tree covers at most 15 channels");
+  end
+  if (AGE_LIMIT != 2 ** AGE_LIMIT_LOG2) begin : g_age_limit_not_power
+    $error("tw_group_arbiter: AGE_LIMIT must be a power of two");
+  end
+
+  function automatic stamp_t older(input stamp_t age_a, input stamp_t age_b);
+    return (age_a > age_b) ? age_a : age_b;
+  endfunction
+
+  // AGE CHECK
+  stamp_t [CHANNELS-1:0] head_age;
+  logic   [CHANNELS-1:0] aged;
+  logic   [CHANNELS-1:0] request;
+
+  always_comb begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      head_age[ch] = i_count - i_head[ch].stamp;
+      aged[ch] = i_head_valid[ch] && (head_age[ch][STAMP_W-1:AGE_LIMIT_LOG2] != '0);
+      request[ch] = i_head_valid[ch] && !aged[ch];
+    end
+  end
+
+  // ROUND ROBIN
+  // Channels after the last grant take priority, then the rest from index 0.
+  logic [CHANNELS-1:0] priority_mask_r;
+  logic [CHANNELS-1:0] masked_request;
+  logic [CHANNELS-1:0] grant;
+  logic [CHANNELS-1:0] priority_mask_nxt;
+  logic [INDEX_W-1:0] grant_index;
+  logic out_free;
+  logic grant_any;
+
+  assign out_free = !o_rec_valid || i_rec_ready;
+  assign masked_request = request & priority_mask_r;
+
+  always_comb begin
+    logic [CHANNELS-1:0] pick_from;
+    logic found;
+    pick_from = (masked_request != '0) ? masked_request : request;
+    grant = '0;
+    grant_index = '0;
+    found = 1'b0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (pick_from[ch] && !found) begin
+        grant[ch] = out_free;
+        grant_index = INDEX_W'(ch);
+        found = 1'b1;
+      end
+    end
+    grant_any = found && out_free;
+    priority_mask_nxt = '0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      priority_mask_nxt[ch] = INDEX_W'(ch) > grant_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      priority_mask_r <= '0;
+    end else if (grant_any) begin
+      priority_mask_r <= priority_mask_nxt;
+    end
+  end
+
+  assign o_pop = grant | aged;
+  assign o_age_drop = aged;
+
+  // OUTPUT REGISTER
+  arb_rec_t rec_r;
+  arb_rec_t rec_nxt;
+  logic rec_valid_r;
+
+  always_comb begin
+    rec_nxt.channel = CHAN_W'(FIRST_CHANNEL) + CHAN_W'(grant_index);
+    rec_nxt.rec = '0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      rec_nxt.rec |= i_head[ch] & {$bits(fe_rec_t) {grant[ch]}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r <= 1'b0;
+    end else if (out_free) begin
+      rec_valid_r <= grant_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_any) begin
+      rec_r <= rec_nxt;
+    end
+  end
+
+  assign o_rec_valid = rec_valid_r;
+  assign o_rec = rec_r;
+
+  // OLDEST PENDING STAMP
+  // The tree reduces ages, and the last stage turns the winner back into a
+  // stamp against the count its ages were taken from. The result is a few
+  // cycles old, which only makes it earlier than necessary.
+  stamp_t [LEAVES-1:0] leaf_age;
+  stamp_t [LEVEL1-1:0] level1_age;
+  stamp_t [LEVEL1-1:0] level1_age_r;
+  stamp_t [LEVEL3-1:0] level3_age;
+  stamp_t [LEVEL3-1:0] level3_age_r;
+  stamp_t oldest_age;
+  stamp_t oldest_age_r;
+  stamp_t count_level1_r;
+  stamp_t count_level3_r;
+  stamp_t count_oldest_r;
+  stamp_t oldest_stamp_r;
+
+  always_comb begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      leaf_age[ch] = i_tot_open[ch] ? stamp_t'(i_count - i_tot_stamp[ch]) : '0;
+      leaf_age[CHANNELS+ch] = i_head_valid[ch] ? head_age[ch] : '0;
+    end
+    leaf_age[LEAVES-1] = rec_valid_r ? stamp_t'(i_count - rec_r.rec.stamp) : '0;
+  end
+
+  always_comb begin
+    for (int node = 0; node < LEVEL1; node++) begin
+      if (2 * node + 1 < LEAVES) begin
+        level1_age[node] = older(leaf_age[2*node], leaf_age[2*node+1]);
+      end else begin
+        level1_age[node] = leaf_age[2*node];
+      end
+    end
+  end
+
+  always_comb begin
+    stamp_t [LEVEL2-1:0] level2_age;
+    for (int node = 0; node < LEVEL2; node++) begin
+      if (2 * node + 1 < LEVEL1) begin
+        level2_age[node] = older(level1_age_r[2*node], level1_age_r[2*node+1]);
+      end else begin
+        level2_age[node] = level1_age_r[2*node];
+      end
+    end
+    for (int node = 0; node < LEVEL3; node++) begin
+      if (2 * node + 1 < LEVEL2) begin
+        level3_age[node] = older(level2_age[2*node], level2_age[2*node+1]);
+      end else begin
+        level3_age[node] = level2_age[2*node];
+      end
+    end
+  end
+
+  // Two more levels and the front-end floor, which is a constant age
+  always_comb begin
+    stamp_t [LEVEL4-1:0] level4_age;
+    stamp_t [LEVEL5-1:0] level5_age;
+    for (int node = 0; node < LEVEL4; node++) begin
+      if (2 * node + 1 < LEVEL3) begin
+        level4_age[node] = older(level3_age_r[2*node], level3_age_r[2*node+1]);
+      end else begin
+        level4_age[node] = level3_age_r[2*node];
+      end
+    end
+    for (int node = 0; node < LEVEL5; node++) begin
+      if (2 * node + 1 < LEVEL4) begin
+        level5_age[node] = older(level4_age[2*node], level4_age[2*node+1]);
+      end else begin
+        level5_age[node] = level4_age[2*node];
+      end
+    end
+    oldest_age = older(level5_age[0], stamp_t'(FE_LATENCY));
+  end
+
+  // Reset leaves the output FE_LATENCY behind a count of zero, which is
+  // where the coarse timer starts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level1_age_r   <= '0;
+      count_level1_r <= '0;
+      level3_age_r   <= '0;
+      count_level3_r <= '0;
+      oldest_age_r   <= stamp_t'(FE_LATENCY);
+      count_oldest_r <= '0;
+      oldest_stamp_r <= stamp_t'(-FE_LATENCY);
+    end else begin
+      level1_age_r   <= level1_age;
+      count_level1_r <= i_count;
+      level3_age_r   <= level3_age;
+      count_level3_r <= count_level1_r;
+      oldest_age_r   <= oldest_age;
+      count_oldest_r <= count_level3_r;
+      oldest_stamp_r <= count_oldest_r - oldest_age_r;
+    end
+  end
+
+  assign o_oldest_stamp = oldest_stamp_r;
+
+  // ASSERTIONS
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+
+  a_pop_needs_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
+
+  a_no_grant_of_aged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & aged) == '0);
+
+  a_rec_held_until_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
+
+  a_grant_only_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> out_free);
+
+  a_oldest_behind_front_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stamp_t'(i_count - o_oldest_stamp) >= stamp_t'(FE_LATENCY));
+
+  a_channel_in_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid |-> CHAN_W'(o_rec.channel - CHAN_W'(FIRST_CHANNEL)) < CHAN_W'(CHANNELS));
+
+endmodule
