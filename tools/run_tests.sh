@@ -53,7 +53,7 @@ for tb in "$@"; do
   while read -r run seed args; do
     case "$run" in '' | '#'*) continue ;; esac
     for sim in poppy verilator; do
-      echo "$sim $tb $run $seed $args" >>"$list"
+      echo "$sim $tb $run $seed${args:+ $args}" >>"$list"
     done
   done <dv/tb/"$tb"/runs.txt
 done
