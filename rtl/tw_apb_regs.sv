@@ -1,0 +1,706 @@
+// APB4 register block with frame-aligned configuration and status counters.
+module tw_apb_regs #(
+    parameter int NUM_CHANNELS = 64,
+    parameter int NUM_TAPS     = 384
+) (
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
+    input  logic                                                   i_psel,
+    input  logic                                                   i_penable,
+    input  logic                                                   i_pwrite,
+    input  logic         [               11:0]                     i_paddr,
+    input  logic         [               31:0]                     i_pwdata,
+    input  logic         [                3:0]                     i_pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes are accepted and ignored, every access is allowed.
+    input  logic         [                2:0]                     i_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         [               31:0]                     o_prdata,
+    output logic                                                   o_pready,
+    output logic                                                   o_pslverr,
+    input  logic                                                   i_frame_last,
+    input  logic         [tw_pkg::FRAME_W-1:0]                     i_frame_number,
+    output tw_pkg::cfg_t                                           o_cfg,
+    input  logic         [   NUM_CHANNELS-1:0][tw_pkg::LOST_W-1:0] i_lost_inc,
+    input  logic         [   NUM_CHANNELS-1:0]                     i_enc_err,
+    input  logic                                                   i_trig_seen,
+    input  logic                                                   i_trig_lost,
+    input  logic         [                5:0]                     i_cal_channel,
+    input  logic         [                1:0]                     i_cal_state,
+    input  logic                                                   i_cal_abandon,
+    input  logic                                                   i_table_swap,
+    input  logic         [   NUM_CHANNELS-1:0]                     i_gated,
+    output logic                                                   o_irq
+);
+
+  import tw_pkg::*;
+  import tw_reg_pkg::*;
+
+  localparam int SPAN_MIN = 193;
+  localparam int SPAN_MAX = 384;
+  localparam int COUNTER_W = 32;
+  localparam int ABANDON_W = 16;
+  localparam int LOST_SLOTS = 64;  // words reserved for STAT_LOST
+  localparam int LOST_INDEX_W = $clog2(LOST_SLOTS);
+  localparam int POPCOUNT_W = $clog2(NUM_CHANNELS + 1);
+  localparam int WORD_LSB = 2;
+
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  // BUILD CHECKS
+  if (NUM_CHANNELS < 1 || NUM_CHANNELS > NUM_CHANNELS_MAX) begin : g_bad_channels
+    $error("tw_apb_regs: NUM_CHANNELS must be 1 to %0d", NUM_CHANNELS_MAX);
+  end
+  if (NUM_TAPS < 1 || NUM_TAPS > NUM_TAPS_MAX) begin : g_bad_taps
+    $error("tw_apb_regs: NUM_TAPS must be 1 to %0d", NUM_TAPS_MAX);
+  end
+
+  // CONFIGURATION SETS
+  typedef struct packed {
+    logic [NUM_CHANNELS_MAX-1:0] ch_en;
+    readout_e readout;
+    edge_mode_e edge_mode;
+    res_e res;
+    logic [TOT_CYC_W-1:0] tot_max;
+    logic [CODE_W-1:0] tdl_span;
+  } apply_set_t;
+
+  typedef struct packed {
+    logic [TRIG_LAT_W-1:0] trig_lat;
+    logic [TRIG_WIN_W-1:0] trig_win;
+    cal_mode_e cal_mode;
+    logic [HITS_LOG2_W-1:0] hits_log2;
+    logic [15:0] cal_timeout;
+    logic idle_gate;
+    logic [15:0] idle_cycles;
+  } frame_set_t;
+
+  localparam apply_set_t APPLY_SET_RESET = '{
+      ch_en: '0,
+      readout: READOUT_TRIGGERLESS,
+      edge_mode: EMODE_LEAD,
+      res: RES_FULL,
+      tot_max: TOT_MAX_RESET,
+      tdl_span: TDL_SPAN_RESET
+  };
+
+  localparam frame_set_t FRAME_SET_RESET = '{
+      trig_lat: TRIG_LAT_RESET,
+      trig_win: TRIG_WIN_RESET,
+      cal_mode: CAL_CONTINUOUS,
+      hits_log2: HITS_LOG2_RESET,
+      cal_timeout: CAL_TIMEOUT_RESET,
+      idle_gate: 1'b0,
+      idle_cycles: IDLE_CYCLES_RESET
+  };
+
+  localparam logic [NUM_CHANNELS_MAX-1:0] CHANNEL_MASK = NUM_CHANNELS_MAX'({NUM_CHANNELS{1'b1}});
+
+  // REGISTER SELECT
+  typedef enum logic [4:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_PARAMS,
+    SEL_CH_EN_LO,
+    SEL_CH_EN_HI,
+    SEL_MODE,
+    SEL_TOT_MAX,
+    SEL_TDL_SPAN,
+    SEL_APPLY,
+    SEL_TRIG_LAT,
+    SEL_TRIG_WIN,
+    SEL_CAL_CTRL,
+    SEL_CAL_TIMEOUT,
+    SEL_PWR_CTRL,
+    SEL_FRAME_LO,
+    SEL_FRAME_HI,
+    SEL_CAL_STAT,
+    SEL_GATED_LO,
+    SEL_GATED_HI,
+    SEL_ENC_ERR,
+    SEL_TRIG_COUNT,
+    SEL_TRIG_LOST,
+    SEL_IRQ_STATUS,
+    SEL_IRQ_ENABLE,
+    SEL_STAT_LOST
+  } reg_sel_e;
+
+  function automatic reg_sel_e decode(input logic [ADDR_W-1:0] address);
+    if (address >= ADDR_STAT_LOST && address < ADDR_STAT_LOST + ADDR_W'(4 * LOST_SLOTS)) begin
+      return SEL_STAT_LOST;
+    end
+    case (address)
+      ADDR_ID: return SEL_ID;
+      ADDR_PARAMS: return SEL_PARAMS;
+      ADDR_CH_EN_LO: return SEL_CH_EN_LO;
+      ADDR_CH_EN_HI: return SEL_CH_EN_HI;
+      ADDR_MODE: return SEL_MODE;
+      ADDR_TOT_MAX: return SEL_TOT_MAX;
+      ADDR_TDL_SPAN: return SEL_TDL_SPAN;
+      ADDR_APPLY: return SEL_APPLY;
+      ADDR_TRIG_LAT: return SEL_TRIG_LAT;
+      ADDR_TRIG_WIN: return SEL_TRIG_WIN;
+      ADDR_CAL_CTRL: return SEL_CAL_CTRL;
+      ADDR_CAL_TIMEOUT: return SEL_CAL_TIMEOUT;
+      ADDR_PWR_CTRL: return SEL_PWR_CTRL;
+      ADDR_FRAME_LO: return SEL_FRAME_LO;
+      ADDR_FRAME_HI: return SEL_FRAME_HI;
+      ADDR_CAL_STAT: return SEL_CAL_STAT;
+      ADDR_GATED_LO: return SEL_GATED_LO;
+      ADDR_GATED_HI: return SEL_GATED_HI;
+      ADDR_ENC_ERR: return SEL_ENC_ERR;
+      ADDR_TRIG_COUNT: return SEL_TRIG_COUNT;
+      ADDR_TRIG_LOST: return SEL_TRIG_LOST;
+      ADDR_IRQ_STATUS: return SEL_IRQ_STATUS;
+      ADDR_IRQ_ENABLE: return SEL_IRQ_ENABLE;
+      default: return SEL_NONE;
+    endcase
+  endfunction
+
+  function automatic logic read_only(input reg_sel_e sel);
+    return sel inside {SEL_ID, SEL_PARAMS, SEL_FRAME_LO, SEL_FRAME_HI, SEL_CAL_STAT,
+                       SEL_GATED_LO, SEL_GATED_HI, SEL_TRIG_COUNT};
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
+                                              input logic [DATA_W-1:0] new_value,
+                                              input logic [DATA_W/8-1:0] strobe);
+    logic [DATA_W-1:0] merged;
+    for (int byte_index = 0; byte_index < DATA_W / 8; byte_index++) begin
+      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8]
+                                                   : old_value[8*byte_index+:8];
+    end
+    return merged;
+  endfunction
+
+  // APB ACCESS
+  // Writes are ready in the first access cycle. Reads wait one cycle, in
+  // which the read mux is registered.
+  reg_sel_e access_sel;
+  logic access_error;
+  reg_sel_e sel_r;
+  logic [LOST_INDEX_W-1:0] lost_index_r;
+  logic pready_r;
+  logic pslverr_r;
+  logic pready_nxt;
+  logic write_fire;
+  logic read_stage;
+
+  always_comb begin
+    logic [LOST_INDEX_W-1:0] lost_index;
+    access_sel = decode({i_paddr[ADDR_W-1:WORD_LSB], WORD_LSB'(0)});
+    lost_index = i_paddr[WORD_LSB+:LOST_INDEX_W];
+    access_error = (access_sel == SEL_NONE) || (i_paddr[WORD_LSB-1:0] != '0)
+        || (access_sel == SEL_STAT_LOST && 32'(lost_index) >= NUM_CHANNELS)
+        || (i_pwrite && read_only(access_sel));
+  end
+
+  assign pready_nxt = i_psel && ((!i_penable && i_pwrite) || (i_penable && !pready_r));
+  assign read_stage = i_psel && i_penable && !i_pwrite && !pready_r;
+  assign write_fire = i_psel && i_penable && i_pwrite && pready_r && !pslverr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+    end else begin
+      pready_r  <= pready_nxt;
+      pslverr_r <= pready_nxt && access_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_r <= SEL_NONE;
+      lost_index_r <= '0;
+    end else if (i_psel && !pready_r) begin
+      sel_r <= access_error ? SEL_NONE : access_sel;
+      lost_index_r <= i_paddr[WORD_LSB+:LOST_INDEX_W];
+    end
+  end
+
+  reg_sel_e write_sel;
+
+  assign write_sel = write_fire ? sel_r : SEL_NONE;
+
+  // WRITTEN CONFIGURATION
+  apply_set_t shadow_r;
+  apply_set_t shadow_nxt;
+  frame_set_t written_r;
+  frame_set_t written_nxt;
+  logic [NUM_CHANNELS_MAX-1:0] ch_en_merged;
+  logic [DATA_W-1:0] mode_word;
+  logic [DATA_W-1:0] cal_ctrl_word;
+  logic [DATA_W-1:0] pwr_ctrl_word;
+  logic [DATA_W-1:0] merged_word;
+
+  always_comb begin
+    mode_word = '0;
+    mode_word[MODE_READOUT_BIT] = shadow_r.readout;
+    mode_word[MODE_EDGES_LSB+:2] = shadow_r.edge_mode;
+    mode_word[MODE_RES_BIT] = shadow_r.res;
+    cal_ctrl_word = '0;
+    cal_ctrl_word[CAL_MODE_LSB+:2] = written_r.cal_mode;
+    cal_ctrl_word[CAL_HITS_LOG2_LSB+:HITS_LOG2_W] = written_r.hits_log2;
+    pwr_ctrl_word = '0;
+    pwr_ctrl_word[PWR_IDLE_GATE_BIT] = written_r.idle_gate;
+    pwr_ctrl_word[PWR_IDLE_CYCLES_LSB+:16] = written_r.idle_cycles;
+  end
+
+  // Reserved edge and calibration modes (3) are stored as the reset mode.
+  always_comb begin
+    logic [8:0] span;
+    logic [HITS_LOG2_W-1:0] hits_log2;
+    span = '0;
+    hits_log2 = '0;
+    shadow_nxt = shadow_r;
+    written_nxt = written_r;
+    ch_en_merged = shadow_r.ch_en;
+    merged_word = '0;
+    case (sel_r)
+      SEL_CH_EN_LO: begin
+        ch_en_merged[31:0] = merge(shadow_r.ch_en[31:0], i_pwdata, i_pstrb);
+      end
+      SEL_CH_EN_HI: begin
+        ch_en_merged[63:32] = merge(shadow_r.ch_en[63:32], i_pwdata, i_pstrb);
+      end
+      SEL_MODE: begin
+        merged_word = merge(mode_word, i_pwdata, i_pstrb);
+        shadow_nxt.readout = readout_e'(merged_word[MODE_READOUT_BIT]);
+        shadow_nxt.edge_mode = (merged_word[MODE_EDGES_LSB+:2] == 2'd3) ? EMODE_LEAD
+            : edge_mode_e'(merged_word[MODE_EDGES_LSB+:2]);
+        shadow_nxt.res = res_e'(merged_word[MODE_RES_BIT]);
+      end
+      SEL_TOT_MAX: begin
+        merged_word = merge(32'(shadow_r.tot_max), i_pwdata, i_pstrb);
+        shadow_nxt.tot_max = merged_word[TOT_CYC_W-1:0];
+      end
+      SEL_TDL_SPAN: begin
+        merged_word = merge(32'(shadow_r.tdl_span), i_pwdata, i_pstrb);
+        span = merged_word[8:0];
+        if (span < 9'(SPAN_MIN)) begin
+          span = 9'(SPAN_MIN);
+        end else if (span > 9'(SPAN_MAX)) begin
+          span = 9'(SPAN_MAX);
+        end
+        shadow_nxt.tdl_span = span;
+      end
+      SEL_TRIG_LAT: begin
+        merged_word = merge(32'(written_r.trig_lat), i_pwdata, i_pstrb);
+        written_nxt.trig_lat = merged_word[TRIG_LAT_W-1:0];
+      end
+      SEL_TRIG_WIN: begin
+        merged_word = merge(32'(written_r.trig_win), i_pwdata, i_pstrb);
+        written_nxt.trig_win = merged_word[TRIG_WIN_W-1:0];
+      end
+      SEL_CAL_CTRL: begin
+        merged_word = merge(cal_ctrl_word, i_pwdata, i_pstrb);
+        written_nxt.cal_mode = (merged_word[CAL_MODE_LSB+:2] == 2'd3) ? CAL_CONTINUOUS
+            : cal_mode_e'(merged_word[CAL_MODE_LSB+:2]);
+        hits_log2 = merged_word[CAL_HITS_LOG2_LSB+:HITS_LOG2_W];
+        if (hits_log2 < HITS_LOG2_W'(HITS_LOG2_MIN)) begin
+          hits_log2 = HITS_LOG2_W'(HITS_LOG2_MIN);
+        end else if (hits_log2 > HITS_LOG2_W'(HITS_LOG2_MAX)) begin
+          hits_log2 = HITS_LOG2_W'(HITS_LOG2_MAX);
+        end
+        written_nxt.hits_log2 = hits_log2;
+      end
+      SEL_CAL_TIMEOUT: begin
+        merged_word = merge(32'(written_r.cal_timeout), i_pwdata, i_pstrb);
+        written_nxt.cal_timeout = merged_word[15:0];
+      end
+      SEL_PWR_CTRL: begin
+        merged_word = merge(pwr_ctrl_word, i_pwdata, i_pstrb);
+        written_nxt.idle_gate = merged_word[PWR_IDLE_GATE_BIT];
+        written_nxt.idle_cycles = merged_word[PWR_IDLE_CYCLES_LSB+:16];
+      end
+      default: ;
+    endcase
+    shadow_nxt.ch_en = ch_en_merged & CHANNEL_MASK;
+  end
+
+  logic shadow_load;
+  logic written_load;
+
+  assign shadow_load = (write_sel inside {SEL_CH_EN_LO, SEL_CH_EN_HI, SEL_MODE,
+                                                    SEL_TOT_MAX, SEL_TDL_SPAN});
+  assign written_load = (write_sel inside {SEL_TRIG_LAT, SEL_TRIG_WIN, SEL_CAL_CTRL,
+                                                     SEL_CAL_TIMEOUT, SEL_PWR_CTRL});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= APPLY_SET_RESET;
+    end else if (shadow_load) begin
+      shadow_r <= shadow_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= FRAME_SET_RESET;
+    end else if (written_load) begin
+      written_r <= written_nxt;
+    end
+  end
+
+  // APPLY AND FRAME BOUNDARY
+  // A write in the i_frame_last cycle lands at the boundary edge itself, so
+  // the active copy still takes the old value there and the new one a frame
+  // later.
+  apply_set_t pending_r;
+  apply_set_t active_apply_r;
+  frame_set_t active_frame_r;
+  logic apply_pending_r;
+  logic apply_write;
+
+  assign apply_write = (write_sel == SEL_APPLY) && i_pstrb[0] && i_pwdata[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= APPLY_SET_RESET;
+    end else if (apply_write) begin
+      pending_r <= shadow_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apply_pending_r <= 1'b0;
+    end else if (apply_write) begin
+      apply_pending_r <= 1'b1;
+    end else if (i_frame_last) begin
+      apply_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_apply_r <= APPLY_SET_RESET;
+    end else if (i_frame_last && apply_pending_r) begin
+      active_apply_r <= pending_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_frame_r <= FRAME_SET_RESET;
+    end else if (i_frame_last) begin
+      active_frame_r <= written_r;
+    end
+  end
+
+  always_comb begin
+    o_cfg.ch_en = active_apply_r.ch_en;
+    o_cfg.readout = active_apply_r.readout;
+    o_cfg.edge_mode = active_apply_r.edge_mode;
+    o_cfg.res = active_apply_r.res;
+    o_cfg.tot_max = active_apply_r.tot_max;
+    o_cfg.tdl_span = active_apply_r.tdl_span;
+    o_cfg.trig_lat = active_frame_r.trig_lat;
+    o_cfg.trig_win = active_frame_r.trig_win;
+    o_cfg.cal_mode = active_frame_r.cal_mode;
+    o_cfg.hits_log2 = active_frame_r.hits_log2;
+    o_cfg.cal_timeout = active_frame_r.cal_timeout;
+    o_cfg.idle_gate = active_frame_r.idle_gate;
+    o_cfg.idle_cycles = active_frame_r.idle_cycles;
+  end
+
+  // EVENT INPUT REGISTERS
+  // Every counter adds a registered increment. A clearing write drops the
+  // increments still in flight from earlier cycles and keeps those of its
+  // own cycle.
+  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc_r;
+  logic [NUM_CHANNELS-1:0] enc_err_r;
+  logic [POPCOUNT_W-1:0] enc_err_sum_r;
+  logic trig_seen_r;
+  logic trig_lost_r;
+  logic cal_abandon_r;
+  logic table_swap_r;
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_lost_inc
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lost_inc_r[ch] <= '0;
+      end else if (i_lost_inc[ch] != '0 || lost_inc_r[ch] != '0) begin
+        lost_inc_r[ch] <= i_lost_inc[ch];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_err_r <= '0;
+    end else if (i_enc_err != '0 || enc_err_r != '0) begin
+      enc_err_r <= i_enc_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_seen_r   <= 1'b0;
+      trig_lost_r   <= 1'b0;
+      cal_abandon_r <= 1'b0;
+      table_swap_r  <= 1'b0;
+    end else begin
+      trig_seen_r   <= i_trig_seen;
+      trig_lost_r   <= i_trig_lost;
+      cal_abandon_r <= i_cal_abandon;
+      table_swap_r  <= i_table_swap;
+    end
+  end
+
+  // Encoder error popcount, its own stage
+  logic [POPCOUNT_W-1:0] enc_err_sum;
+  logic enc_err_clear;
+
+  always_comb begin
+    enc_err_sum = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      enc_err_sum += POPCOUNT_W'(enc_err_r[ch]);
+    end
+  end
+
+  assign enc_err_clear = (write_sel == SEL_ENC_ERR);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_err_sum_r <= '0;
+    end else if (enc_err_clear) begin
+      enc_err_sum_r <= '0;
+    end else if (enc_err_sum != '0 || enc_err_sum_r != '0) begin
+      enc_err_sum_r <= enc_err_sum;
+    end
+  end
+
+  // STATUS COUNTERS
+  function automatic counter_t saturating_add(input counter_t count, input counter_t increment);
+    logic [COUNTER_W:0] sum;
+    sum = {1'b0, count} + {1'b0, increment};
+    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
+  endfunction
+
+  counter_t [NUM_CHANNELS-1:0] lost_count_r;
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_lost_count
+    logic clear;
+    assign clear = (write_sel == SEL_STAT_LOST) && lost_index_r == LOST_INDEX_W'(ch);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lost_count_r[ch] <= '0;
+      end else if (clear) begin
+        lost_count_r[ch] <= '0;
+      end else if (lost_inc_r[ch] != '0) begin
+        lost_count_r[ch] <= saturating_add(lost_count_r[ch], counter_t'(lost_inc_r[ch]));
+      end
+    end
+  end
+
+  counter_t enc_err_count_r;
+  counter_t trig_count_r;
+  counter_t trig_lost_count_r;
+  logic [ABANDON_W-1:0] abandon_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_err_count_r <= '0;
+    end else if (enc_err_clear) begin
+      enc_err_count_r <= '0;
+    end else if (enc_err_sum_r != '0) begin
+      enc_err_count_r <= saturating_add(enc_err_count_r, counter_t'(enc_err_sum_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_count_r <= '0;
+    end else if (trig_seen_r) begin
+      trig_count_r <= trig_count_r + counter_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_lost_count_r <= '0;
+    end else if ((write_sel == SEL_TRIG_LOST)) begin
+      trig_lost_count_r <= '0;
+    end else if (trig_lost_r) begin
+      trig_lost_count_r <= saturating_add(trig_lost_count_r, counter_t'(1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abandon_count_r <= '0;
+    end else if (cal_abandon_r && abandon_count_r != '1) begin
+      abandon_count_r <= abandon_count_r + ABANDON_W'(1);
+    end
+  end
+
+  // INTERRUPT
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_event;
+  logic [IRQ_W-1:0] irq_clear;
+  logic irq_r;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_HIT_LOST] = lost_inc_r != '0;
+    irq_event[IRQ_TRIG_LOST] = trig_lost_r;
+    irq_event[IRQ_ENC_ERR] = enc_err_r != '0;
+    irq_event[IRQ_TABLE_SWAP] = table_swap_r;
+    irq_clear = (write_sel == SEL_IRQ_STATUS) && i_pstrb[0] ? i_pwdata[IRQ_W-1:0] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+    end else if (irq_event != '0 || irq_clear != '0) begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_enable_r <= '0;
+    end else if ((write_sel == SEL_IRQ_ENABLE) && i_pstrb[0]) begin
+      irq_enable_r <= i_pwdata[IRQ_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= (irq_status_r & irq_enable_r) != '0;
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // READ MUX
+  logic [NUM_CHANNELS_MAX-1:0] gated_wide;
+  logic [DATA_W-1:0] params_word;
+  logic [DATA_W-1:0] cal_stat_word;
+  logic [DATA_W-1:0] read_word;
+  logic [DATA_W-1:0] prdata_r;
+
+  assign gated_wide = NUM_CHANNELS_MAX'(i_gated);
+
+  always_comb begin
+    params_word = '0;
+    params_word[PARAMS_CHANNELS_LSB+:8] = 8'(NUM_CHANNELS);
+    params_word[PARAMS_TAPS_LSB+:10] = 10'(NUM_TAPS);
+    params_word[PARAMS_VERSION_LSB+:8] = VERSION;
+    cal_stat_word = '0;
+    cal_stat_word[CAL_STAT_CHANNEL_LSB+:6] = i_cal_channel;
+    cal_stat_word[CAL_STAT_STATE_LSB+:2] = i_cal_state;
+    cal_stat_word[CAL_STAT_ABANDON_LSB+:ABANDON_W] = abandon_count_r;
+  end
+
+  always_comb begin
+    read_word = '0;
+    case (sel_r)
+      SEL_ID: read_word = ID_VALUE;
+      SEL_PARAMS: read_word = params_word;
+      SEL_CH_EN_LO: read_word = shadow_r.ch_en[31:0];
+      SEL_CH_EN_HI: read_word = shadow_r.ch_en[63:32];
+      SEL_MODE: read_word = mode_word;
+      SEL_TOT_MAX: read_word = 32'(shadow_r.tot_max);
+      SEL_TDL_SPAN: read_word = 32'(shadow_r.tdl_span);
+      SEL_APPLY: read_word = 32'(apply_pending_r);
+      SEL_TRIG_LAT: read_word = 32'(written_r.trig_lat);
+      SEL_TRIG_WIN: read_word = 32'(written_r.trig_win);
+      SEL_CAL_CTRL: read_word = cal_ctrl_word;
+      SEL_CAL_TIMEOUT: read_word = 32'(written_r.cal_timeout);
+      SEL_PWR_CTRL: read_word = pwr_ctrl_word;
+      SEL_FRAME_LO: read_word = i_frame_number[31:0];
+      SEL_FRAME_HI: read_word = 32'(i_frame_number[FRAME_W-1:32]);
+      SEL_CAL_STAT: read_word = cal_stat_word;
+      SEL_GATED_LO: read_word = gated_wide[31:0];
+      SEL_GATED_HI: read_word = gated_wide[63:32];
+      SEL_ENC_ERR: read_word = enc_err_count_r;
+      SEL_TRIG_COUNT: read_word = trig_count_r;
+      SEL_TRIG_LOST: read_word = trig_lost_count_r;
+      SEL_IRQ_STATUS: read_word = 32'(irq_status_r);
+      SEL_IRQ_ENABLE: read_word = 32'(irq_enable_r);
+      SEL_STAT_LOST: begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          if (lost_index_r == LOST_INDEX_W'(ch)) begin
+            read_word = lost_count_r[ch];
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prdata_r <= '0;
+    end else if (read_stage) begin
+      prdata_r <= access_error ? '0 : read_word;
+    end
+  end
+
+  assign o_prdata  = prdata_r;
+  assign o_pready  = pready_r;
+  assign o_pslverr = pslverr_r;
+
+  // ASSERTIONS
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $past(
+      i_psel
+  ) && (!$past(
+      i_penable
+  ) || !$past(
+      o_pready
+  )));
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable);
+
+  a_stable_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ));
+
+  a_stable_write_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && i_pwrite |-> $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ));
+
+  a_ready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+
+  a_error_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  a_write_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable && i_pwrite |=> o_pready);
+
+  a_read_one_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable && !i_pwrite |=> !o_pready ##1 o_pready);
+
+  a_span_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_r.tdl_span >= CODE_W'(SPAN_MIN) && shadow_r.tdl_span <= CODE_W'(SPAN_MAX));
+
+  a_hits_log2_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    written_r.hits_log2 >= HITS_LOG2_W'(HITS_LOG2_MIN)
+    && written_r.hits_log2 <= HITS_LOG2_W'(HITS_LOG2_MAX));
+
+  a_channels_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cfg.ch_en & ~CHANNEL_MASK) == '0);
+
+endmodule
