@@ -415,7 +415,6 @@ module tw_apb_regs #(
   logic trig_seen_r;
   logic trig_lost_r;
   logic cal_abandon_r;
-  logic table_swap_r;
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_lost_inc
     always_ff @(posedge i_clk) begin
@@ -440,12 +439,10 @@ module tw_apb_regs #(
       trig_seen_r   <= 1'b0;
       trig_lost_r   <= 1'b0;
       cal_abandon_r <= 1'b0;
-      table_swap_r  <= 1'b0;
     end else begin
       trig_seen_r   <= i_trig_seen;
       trig_lost_r   <= i_trig_lost;
       cal_abandon_r <= i_cal_abandon;
-      table_swap_r  <= i_table_swap;
     end
   end
 
@@ -538,7 +535,11 @@ module tw_apb_regs #(
   end
 
   // INTERRUPT
+  // Events are taken straight from the ports, so a status bit and o_irq
+  // follow the event cycle by one, and an event in the cycle of a clearing
+  // write lines up with that write.
   logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_status_nxt;
   logic [IRQ_W-1:0] irq_enable_r;
   logic [IRQ_W-1:0] irq_event;
   logic [IRQ_W-1:0] irq_clear;
@@ -546,18 +547,19 @@ module tw_apb_regs #(
 
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_HIT_LOST] = lost_inc_r != '0;
-    irq_event[IRQ_TRIG_LOST] = trig_lost_r;
-    irq_event[IRQ_ENC_ERR] = enc_err_r != '0;
-    irq_event[IRQ_TABLE_SWAP] = table_swap_r;
+    irq_event[IRQ_HIT_LOST] = i_lost_inc != '0;
+    irq_event[IRQ_TRIG_LOST] = i_trig_lost;
+    irq_event[IRQ_ENC_ERR] = i_enc_err != '0;
+    irq_event[IRQ_TABLE_SWAP] = i_table_swap;
     irq_clear = (write_sel == SEL_IRQ_STATUS) && i_pstrb[0] ? i_pwdata[IRQ_W-1:0] : '0;
+    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
     end else if (irq_event != '0 || irq_clear != '0) begin
-      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
+      irq_status_r <= irq_status_nxt;
     end
   end
 
@@ -573,7 +575,7 @@ module tw_apb_regs #(
     if (!i_rst_n) begin
       irq_r <= 1'b0;
     end else begin
-      irq_r <= (irq_status_r & irq_enable_r) != '0;
+      irq_r <= (irq_status_nxt & irq_enable_r) != '0;
     end
   end
 

@@ -1,0 +1,202 @@
+// Checks the C register header against the register package.
+module tb_reg_header;
+
+  import tw_pkg::*;
+  import tw_reg_pkg::*;
+
+  import "DPI-C" function int tw_header_count();
+  import "DPI-C" function string tw_header_name(input int index);
+  import "DPI-C" function int unsigned tw_header_value(input int index);
+  import "DPI-C" function int unsigned tw_header_stat_lost(input int channel);
+
+  localparam int WATCHDOG_CYCLES = 1000;
+
+  logic clk = 1'b0;
+  int cycles = 0;
+  int unsigned expected[string];
+  bit seen[string];
+  int errors = 0;
+  int checked = 0;
+
+  always #5 clk = ~clk;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no result after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  function automatic int unsigned field_mask(input int lsb, input int width);
+    return ((64'(1) << width) - 1) << lsb;
+  endfunction
+
+  function automatic void expect_value(input string name, input longint unsigned value);
+    expected[name] = 32'(value);
+  endfunction
+
+  // EXPECTED VALUES
+  function automatic void fill_expected();
+    expect_value("TW_ADDR_W", ADDR_W);
+    expect_value("TW_DATA_W", DATA_W);
+    expect_value("TW_ID_VALUE", ID_VALUE);
+    expect_value("TW_VERSION", VERSION);
+
+    expect_value("TW_ADDR_ID", ADDR_ID);
+    expect_value("TW_ADDR_PARAMS", ADDR_PARAMS);
+    expect_value("TW_ADDR_CH_EN_LO", ADDR_CH_EN_LO);
+    expect_value("TW_ADDR_CH_EN_HI", ADDR_CH_EN_HI);
+    expect_value("TW_ADDR_MODE", ADDR_MODE);
+    expect_value("TW_ADDR_TOT_MAX", ADDR_TOT_MAX);
+    expect_value("TW_ADDR_TDL_SPAN", ADDR_TDL_SPAN);
+    expect_value("TW_ADDR_APPLY", ADDR_APPLY);
+    expect_value("TW_ADDR_TRIG_LAT", ADDR_TRIG_LAT);
+    expect_value("TW_ADDR_TRIG_WIN", ADDR_TRIG_WIN);
+    expect_value("TW_ADDR_CAL_CTRL", ADDR_CAL_CTRL);
+    expect_value("TW_ADDR_CAL_TIMEOUT", ADDR_CAL_TIMEOUT);
+    expect_value("TW_ADDR_PWR_CTRL", ADDR_PWR_CTRL);
+    expect_value("TW_ADDR_FRAME_LO", ADDR_FRAME_LO);
+    expect_value("TW_ADDR_FRAME_HI", ADDR_FRAME_HI);
+    expect_value("TW_ADDR_CAL_STAT", ADDR_CAL_STAT);
+    expect_value("TW_ADDR_GATED_LO", ADDR_GATED_LO);
+    expect_value("TW_ADDR_GATED_HI", ADDR_GATED_HI);
+    expect_value("TW_ADDR_ENC_ERR", ADDR_ENC_ERR);
+    expect_value("TW_ADDR_TRIG_COUNT", ADDR_TRIG_COUNT);
+    expect_value("TW_ADDR_TRIG_LOST", ADDR_TRIG_LOST);
+    expect_value("TW_ADDR_IRQ_STATUS", ADDR_IRQ_STATUS);
+    expect_value("TW_ADDR_IRQ_ENABLE", ADDR_IRQ_ENABLE);
+    expect_value("TW_ADDR_STAT_LOST", ADDR_STAT_LOST);
+    expect_value("TW_STAT_LOST_WORDS", NUM_CHANNELS_MAX);
+
+    expect_value("TW_PARAMS_CHANNELS_SHIFT", PARAMS_CHANNELS_LSB);
+    expect_value("TW_PARAMS_CHANNELS_MASK", field_mask(PARAMS_CHANNELS_LSB, 8));
+    expect_value("TW_PARAMS_TAPS_SHIFT", PARAMS_TAPS_LSB);
+    expect_value("TW_PARAMS_TAPS_MASK", field_mask(PARAMS_TAPS_LSB, 10));
+    expect_value("TW_PARAMS_VERSION_SHIFT", PARAMS_VERSION_LSB);
+    expect_value("TW_PARAMS_VERSION_MASK", field_mask(PARAMS_VERSION_LSB, $bits(VERSION)));
+
+    expect_value("TW_MODE_READOUT_SHIFT", MODE_READOUT_BIT);
+    expect_value("TW_MODE_READOUT_MASK", field_mask(MODE_READOUT_BIT, $bits(readout_e)));
+    expect_value("TW_MODE_EDGES_SHIFT", MODE_EDGES_LSB);
+    expect_value("TW_MODE_EDGES_MASK", field_mask(MODE_EDGES_LSB, $bits(edge_mode_e)));
+    expect_value("TW_MODE_RES_SHIFT", MODE_RES_BIT);
+    expect_value("TW_MODE_RES_MASK", field_mask(MODE_RES_BIT, $bits(res_e)));
+    expect_value("TW_READOUT_TRIGGERLESS", READOUT_TRIGGERLESS);
+    expect_value("TW_READOUT_TRIGGERED", READOUT_TRIGGERED);
+    expect_value("TW_EDGES_LEAD", EMODE_LEAD);
+    expect_value("TW_EDGES_LEAD_TRAIL", EMODE_LEAD_TRAIL);
+    expect_value("TW_EDGES_TOT", EMODE_TOT);
+    expect_value("TW_RES_FULL", RES_FULL);
+    expect_value("TW_RES_HALF", RES_HALF);
+
+    expect_value("TW_TOT_MAX_MASK", field_mask(0, $bits(TOT_MAX_RESET)));
+    expect_value("TW_TDL_SPAN_MASK", field_mask(0, $bits(TDL_SPAN_RESET)));
+    expect_value("TW_TDL_SPAN_MIN", NUM_TAPS_MAX / 2 + 1);
+    expect_value("TW_TDL_SPAN_MAX", NUM_TAPS_MAX);
+    expect_value("TW_TRIG_LAT_MASK", field_mask(0, $bits(TRIG_LAT_RESET)));
+    expect_value("TW_TRIG_WIN_MASK", field_mask(0, $bits(TRIG_WIN_RESET)));
+    expect_value("TW_CAL_TIMEOUT_MASK", field_mask(0, $bits(CAL_TIMEOUT_RESET)));
+    expect_value("TW_APPLY_PENDING_SHIFT", 0);
+    expect_value("TW_APPLY_PENDING_MASK", field_mask(0, 1));
+
+    expect_value("TW_CAL_MODE_SHIFT", CAL_MODE_LSB);
+    expect_value("TW_CAL_MODE_MASK", field_mask(CAL_MODE_LSB, $bits(cal_mode_e)));
+    expect_value("TW_CAL_HITS_LOG2_SHIFT", CAL_HITS_LOG2_LSB);
+    expect_value("TW_CAL_HITS_LOG2_MASK", field_mask(CAL_HITS_LOG2_LSB, HITS_LOG2_W));
+    expect_value("TW_CAL_HITS_LOG2_MIN", HITS_LOG2_MIN);
+    expect_value("TW_CAL_HITS_LOG2_MAX", HITS_LOG2_MAX);
+    expect_value("TW_CAL_CONTINUOUS", CAL_CONTINUOUS);
+    expect_value("TW_CAL_FROZEN", CAL_FROZEN);
+    expect_value("TW_CAL_BYPASS", CAL_BYPASS);
+
+    expect_value("TW_PWR_IDLE_GATE_SHIFT", PWR_IDLE_GATE_BIT);
+    expect_value("TW_PWR_IDLE_GATE_MASK", field_mask(PWR_IDLE_GATE_BIT, 1));
+    expect_value("TW_PWR_IDLE_CYCLES_SHIFT", PWR_IDLE_CYCLES_LSB);
+    expect_value("TW_PWR_IDLE_CYCLES_MASK", field_mask(PWR_IDLE_CYCLES_LSB, $bits(IDLE_CYCLES_RESET)
+                 ));
+
+    expect_value("TW_CAL_STAT_CHANNEL_SHIFT", CAL_STAT_CHANNEL_LSB);
+    expect_value("TW_CAL_STAT_CHANNEL_MASK", field_mask(CAL_STAT_CHANNEL_LSB, CHAN_W));
+    expect_value("TW_CAL_STAT_STATE_SHIFT", CAL_STAT_STATE_LSB);
+    expect_value("TW_CAL_STAT_STATE_MASK", field_mask(CAL_STAT_STATE_LSB, 2));
+    expect_value("TW_CAL_STAT_ABANDON_SHIFT", CAL_STAT_ABANDON_LSB);
+    expect_value("TW_CAL_STAT_ABANDON_MASK", field_mask(CAL_STAT_ABANDON_LSB, 16));
+
+    expect_value("TW_IRQ_HIT_LOST", field_mask(IRQ_HIT_LOST, 1));
+    expect_value("TW_IRQ_TRIG_LOST", field_mask(IRQ_TRIG_LOST, 1));
+    expect_value("TW_IRQ_ENC_ERR", field_mask(IRQ_ENC_ERR, 1));
+    expect_value("TW_IRQ_TABLE_SWAP", field_mask(IRQ_TABLE_SWAP, 1));
+    expect_value("TW_IRQ_MASK", field_mask(0, IRQ_W));
+
+    expect_value("TW_CH_EN_RESET", 0);
+    expect_value("TW_MODE_RESET",
+                 (32'(READOUT_TRIGGERLESS) << MODE_READOUT_BIT)
+                 | (32'(EMODE_LEAD) << MODE_EDGES_LSB) | (32'(RES_FULL) << MODE_RES_BIT));
+    expect_value("TW_TOT_MAX_RESET", TOT_MAX_RESET);
+    expect_value("TW_TDL_SPAN_RESET", TDL_SPAN_RESET);
+    expect_value("TW_TRIG_LAT_RESET", TRIG_LAT_RESET);
+    expect_value("TW_TRIG_WIN_RESET", TRIG_WIN_RESET);
+    expect_value("TW_CAL_HITS_LOG2_RESET", HITS_LOG2_RESET);
+    expect_value(
+        "TW_CAL_CTRL_RESET",
+        (32'(CAL_CONTINUOUS) << CAL_MODE_LSB) | (32'(HITS_LOG2_RESET) << CAL_HITS_LOG2_LSB));
+    expect_value("TW_CAL_TIMEOUT_RESET", CAL_TIMEOUT_RESET);
+    expect_value("TW_PWR_IDLE_CYCLES_RESET", IDLE_CYCLES_RESET);
+    expect_value("TW_PWR_CTRL_RESET", 32'(IDLE_CYCLES_RESET) << PWR_IDLE_CYCLES_LSB);
+    expect_value("TW_IRQ_ENABLE_RESET", 0);
+  endfunction
+
+  // COMPARISON
+  initial begin
+    int count;
+    string name;
+    int unsigned value;
+
+    fill_expected();
+    count = tw_header_count();
+
+    for (int index = 0; index < count; index++) begin
+      name  = tw_header_name(index);
+      value = tw_header_value(index);
+      if (!expected.exists(name)) begin
+        $error("header defines %s, which the package check does not know", name);
+        errors++;
+      end else if (seen.exists(name)) begin
+        $error("header entry %s listed twice", name);
+        errors++;
+      end else begin
+        seen[name] = 1'b1;
+        checked++;
+        if (value != expected[name]) begin
+          $error("%s is 0x%08x in the header, 0x%08x in the package", name, value, expected[name]);
+          errors++;
+        end
+      end
+    end
+
+    foreach (expected[key]) begin
+      if (!seen.exists(key)) begin
+        $error("header lacks %s", key);
+        errors++;
+      end
+    end
+
+    for (int channel = 0; channel < NUM_CHANNELS_MAX; channel++) begin
+      checked++;
+      if (tw_header_stat_lost(channel) != 32'(ADDR_STAT_LOST) + 32'(4 * channel)) begin
+        $error("TW_STAT_LOST(%0d) is 0x%03x", channel, tw_header_stat_lost(channel));
+        errors++;
+      end
+    end
+
+    repeat (2) @(posedge clk);
+    if (errors != 0 || checked == 0) begin
+      $fatal(1, "%0d of %0d header checks failed", errors, checked);
+    end
+    $display("%0d header values checked", checked);
+    $display("TB PASS");
+    $finish;
+  end
+
+endmodule
