@@ -15,3 +15,7 @@ lint_off -rule TIMESCALEMOD -file "*syn/tw_clock_gate_asap7.sv"
 // header, so a smaller build leaves some of them unread.
 lint_off -rule UNUSEDPARAM -file "*rtl/tw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tw_reg_pkg.sv"
+
+// make_hit_word drops the marker flag and the sequence number of the group
+// word, which steer the merger and have no field in the hit word.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tw_pkg.sv" -match "*'hit'[64:56]*"
