@@ -1,0 +1,288 @@
+// Transaction-level reference model of the block's hits and configuration.
+class tw_ref_model;
+
+  localparam int FRAME_CYCLES = 4096;
+  localparam int P0_WARMUP = 8;  // lone edges near tap 0 after which P0 counts as measured
+  localparam int OVF_WIDTH = 2 ** 21 - 1;
+
+  int num_channels;
+  int epoch;
+
+  // CONFIGURATION
+  tw_cfg written;  // values the registers read back
+  tw_cfg schedule[$];  // active configuration from each boundary on
+  longint schedule_from[$];
+  bit apply_pending;
+  longint apply_boundary;
+
+  // HITS
+  tw_exp_hit hits[$];  // every expected hit of every epoch
+  int enc_err_count;  // expected ENC_ERR counter of the epoch
+  int edges_seen;
+  int edges_suppressed;
+
+  // PER CHANNEL
+  int p0_count[];
+  bit p0_measured[];
+  bit p0_half[];
+  int p0_span[];
+  bit tot_open[];
+  tw_exp_hit tot_lead[];
+  int tot_max_of[];
+  bit tot_dropping[];  // pulse closed by overflow, its falling edge is dropped
+
+  function new(int num_channels);
+    this.num_channels = num_channels;
+    p0_count = new[num_channels];
+    p0_measured = new[num_channels];
+    p0_half = new[num_channels];
+    p0_span = new[num_channels];
+    tot_open = new[num_channels];
+    tot_lead = new[num_channels];
+    tot_max_of = new[num_channels];
+    tot_dropping = new[num_channels];
+    epoch = -1;
+    reset();
+  endfunction
+
+  // A reset of the block restarts the time base and every register
+  function void reset();
+    tw_cfg reset_cfg = new();
+    epoch++;
+    written = reset_cfg.copy();
+    schedule.delete();
+    schedule_from.delete();
+    schedule.push_back(reset_cfg);
+    schedule_from.push_back(0);
+    apply_pending = 1'b0;
+    enc_err_count = 0;
+    for (int channel = 0; channel < num_channels; channel++) begin
+      p0_count[channel] = 0;
+      p0_measured[channel] = 1'b0;
+      p0_half[channel] = 1'b0;
+      p0_span[channel] = 268;
+      tot_open[channel] = 1'b0;
+      tot_dropping[channel] = 1'b0;
+    end
+  endfunction
+
+  function tw_cfg cfg_at(longint cycle);
+    for (int i = schedule.size() - 1; i >= 0; i--) begin
+      if (schedule_from[i] <= cycle) return schedule[i];
+    end
+    return schedule[0];
+  endfunction
+
+  // Configuration that becomes active at a boundary, made from the last one
+  local function tw_cfg change_at(longint boundary);
+    int last = schedule.size() - 1;
+    if (schedule_from[last] > boundary) begin
+      $fatal(1, "model: configuration change at %0d before %0d", boundary, schedule_from[last]);
+    end
+    if (schedule_from[last] != boundary) begin
+      schedule.push_back(schedule[last].copy());
+      schedule_from.push_back(boundary);
+    end
+    return schedule[schedule.size()-1];
+  endfunction
+
+  local function logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
+                                    logic [3:0] strb);
+    logic [31:0] value = old_value;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strb[lane]) value[8*lane+:8] = new_value[8*lane+:8];
+    end
+    return value;
+  endfunction
+
+  function logic [31:0] read_back(logic [11:0] addr);
+    case (addr)
+      12'h010: return written.ch_en[31:0];
+      12'h014: return written.ch_en[63:32];
+      12'h018: return {23'd0, written.half, 2'd0, 2'(written.edge_mode), 3'd0, written.triggered};
+      12'h01C: return 32'(written.tot_max);
+      12'h020: return 32'(written.tdl_span);
+      12'h030: return 32'(written.trig_lat);
+      12'h034: return 32'(written.trig_win);
+      12'h038: return {19'd0, 5'(written.hits_log2), 6'd0, 2'(written.cal_mode)};
+      12'h03C: return 32'(written.cal_timeout);
+      12'h040: return {8'd0, 16'(written.idle_cycles), 7'd0, written.idle_gate};
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  // REGISTER WRITE
+  // done_count is the count of the cycle that the completing rising edge
+  // starts. A write completing on a boundary counts for the next one.
+  function void apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                          longint done_count);
+    longint boundary = (done_count / FRAME_CYCLES + 1) * FRAME_CYCLES;
+    logic [31:0] value = merge(read_back(addr), data, strb);
+    tw_cfg next;
+    case (addr)
+      12'h010: written.ch_en[31:0] = value;
+      12'h014: written.ch_en[63:32] = value;
+      12'h018: begin
+        written.triggered = value[0];
+        written.edge_mode = int'(value[5:4]);
+        written.half = value[8];
+      end
+      12'h01C: written.tot_max = int'(value[8:0]);
+      12'h020: begin
+        written.tdl_span = int'(value[8:0]);
+        if (written.tdl_span < 193) written.tdl_span = 193;
+        if (written.tdl_span > 384) written.tdl_span = 384;
+      end
+      12'h024: begin
+        if (data[0] && strb[0]) begin
+          next = change_at(boundary);
+          next.ch_en = written.ch_en;
+          next.triggered = written.triggered;
+          next.edge_mode = written.edge_mode;
+          next.half = written.half;
+          next.tot_max = written.tot_max;
+          next.tdl_span = written.tdl_span;
+        end
+      end
+      12'h030: begin
+        written.trig_lat = int'(value[12:0]);
+        next = change_at(boundary);
+        next.trig_lat = written.trig_lat;
+      end
+      12'h034: begin
+        written.trig_win = int'(value[11:0]);
+        next = change_at(boundary);
+        next.trig_win = written.trig_win;
+      end
+      12'h038: begin
+        written.cal_mode  = int'(value[1:0]);
+        written.hits_log2 = int'(value[12:8]);
+        if (written.hits_log2 < 12) written.hits_log2 = 12;
+        if (written.hits_log2 > 26) written.hits_log2 = 26;
+        next = change_at(boundary);
+        next.cal_mode = written.cal_mode;
+        next.hits_log2 = written.hits_log2;
+      end
+      12'h03C: begin
+        written.cal_timeout = int'(value[15:0]);
+        next = change_at(boundary);
+        next.cal_timeout = written.cal_timeout;
+      end
+      12'h040: begin
+        written.idle_gate = value[0];
+        written.idle_cycles = int'(value[23:8]);
+        next = change_at(boundary);
+        next.idle_gate = written.idle_gate;
+        next.idle_cycles = written.idle_cycles;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // EDGES
+  local function void emit(tw_exp_hit hit);
+    hit.epoch = epoch;
+    hit.raw   = 1'b1;  // no table is valid before the code-density engine swaps one in
+    hits.push_back(hit);
+  endfunction
+
+  local function void close_overflow(int channel);
+    tw_exp_hit hit = tot_lead[channel];
+    hit.tot_ovf = 1'b1;
+    hit.width   = OVF_WIDTH;
+    emit(hit);
+    tot_open[channel] = 1'b0;
+  endfunction
+
+  function void process_edge(tw_edge edge_item);
+    int channel = edge_item.channel;
+    tw_cfg cfg = cfg_at(edge_item.seen_cycle);
+    tw_exp_hit hit;
+
+    edges_seen++;
+    if (edge_item.suppressed || !cfg.ch_en[channel]) begin
+      edges_suppressed++;
+      return;
+    end
+
+    // P0 RESTARTS FROM TDL_SPAN
+    if (cfg.half != p0_half[channel] || cfg.tdl_span != p0_span[channel]) begin
+      p0_half[channel] = cfg.half;
+      p0_span[channel] = cfg.tdl_span;
+      p0_measured[channel] = 1'b0;
+      p0_count[channel] = 0;
+    end
+
+    hit = new();
+    hit.channel = channel;
+    if (edge_item.late && p0_measured[channel]) begin
+      hit.cycle = edge_item.cycle;
+      hit.fine = edge_item.code - edge_item.p0_estimate;
+      hit.fine_tol = edge_item.code_tol;
+      hit.late = 1'b1;
+    end else begin
+      hit.cycle = edge_item.seen_cycle;
+      hit.fine  = edge_item.code;
+    end
+    if (!edge_item.late && edge_item.lone && edge_item.code <= 2) begin
+      p0_count[channel]++;
+      if (p0_count[channel] >= P0_WARMUP) p0_measured[channel] = 1'b1;
+    end
+
+    case (cfg.edge_mode)
+      0: begin
+        if (edge_item.rising) begin
+          hit.edge_type = 0;
+          emit(hit);
+        end
+      end
+      1: begin
+        hit.edge_type = edge_item.rising ? 0 : 1;
+        emit(hit);
+      end
+      default: begin
+        if (edge_item.rising) begin
+          hit.edge_type = 2;
+          tot_open[channel] = 1'b1;
+          tot_lead[channel] = hit;
+          tot_max_of[channel] = cfg.tot_max;
+          tot_dropping[channel] = 1'b0;
+        end else if (tot_open[channel]) begin
+          longint cycles = hit.cycle - tot_lead[channel].cycle;
+          if (cycles > longint'(tot_max_of[channel])) begin
+            close_overflow(channel);
+          end else begin
+            tw_exp_hit pulse = tot_lead[channel];
+            pulse.width = int'(cycles) * 4096 + hit.fine;
+            pulse.width_tol = hit.fine_tol;
+            emit(pulse);
+            tot_open[channel] = 1'b0;
+          end
+        end else if (tot_dropping[channel]) begin
+          tot_dropping[channel] = 1'b0;
+        end else begin
+          enc_err_count++;
+        end
+      end
+    endcase
+  endfunction
+
+  // Called once every edge of the cycle has been processed
+  function void tick(longint cycle);
+    tw_cfg cfg = cfg_at(cycle);
+    for (int channel = 0; channel < num_channels; channel++) begin
+      if (!tot_open[channel]) continue;
+      if (!cfg.ch_en[channel] || cfg.edge_mode != 2) begin
+        close_overflow(channel);
+      end else if (cycle - tot_lead[channel].cycle > longint'(tot_max_of[channel])) begin
+        close_overflow(channel);
+        tot_dropping[channel] = 1'b1;
+      end
+    end
+  endfunction
+
+  function void set_p0_measured(int channel);
+    p0_measured[channel] = 1'b1;
+  endfunction
+
+endclass
