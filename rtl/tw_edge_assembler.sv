@@ -1,7 +1,7 @@
 // Per-channel new-edge classification, coarse correction and edge modes.
 module tw_edge_assembler #(
     parameter int NUM_TAPS  = tw_pkg::NUM_TAPS_MAX,
-    parameter int IMAGE_TOL = (NUM_TAPS >= 128) ? 8 : 1  // taps of INL allowed on an image
+    parameter int IMAGE_TOL = (NUM_TAPS >= 128) ? 12 : 1  // taps of INL and span error on an image
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -17,7 +17,10 @@ module tw_edge_assembler #(
 
   import tw_pkg::*;
 
-  localparam int ACC_W = CODE_W + 2;  // span filters keep two fraction bits
+  localparam int SPAN_FRAC = 4;  // image distance filter weight 1/16
+  localparam int P0_FRAC = 2;  // P0 filter weight 1/4
+  localparam int SPAN_ACC_W = CODE_W + SPAN_FRAC;
+  localparam int P0_ACC_W = CODE_W + P0_FRAC;
   localparam int DIFF_W = CODE_W + 2;
   localparam int AGE_W = TOT_CYC_W + 1;
   localparam int P0_NEAR_TAPS = 2;
@@ -50,39 +53,54 @@ module tw_edge_assembler #(
   end
 
   // STAGE B: CLASSIFICATION STATE
-  logic                          history_r;  // previous snapshot was enabled
-  logic                          level_r;
-  logic [       1:0]             prev_count_r;
-  logic [       1:0][CODE_W-1:0] prev_pos_r;  // raw positions, [0] nearest tap 0
-  logic [ ACC_W-1:0]             span_acc_r;
-  logic [ ACC_W-1:0]             p0_acc_r;
-  logic                          p0_measured_r;
-  logic                          cfg_seen_r;
-  logic [CODE_W-1:0]             span_cfg_r;
-  res_e                          res_cfg_r;
+  logic                              history_r;  // previous snapshot was enabled
+  logic                              level_r;
+  logic [           1:0]             prev_count_r;
+  logic [           1:0][CODE_W-1:0] prev_pos_r;  // raw positions, [0] nearest tap 0
+  logic [SPAN_ACC_W-1:0]             span_acc_r;
+  logic [  P0_ACC_W-1:0]             p0_acc_r;
+  logic                              p0_measured_r;
+  logic                              cfg_seen_r;
+  logic [    CODE_W-1:0]             span_cfg_r;
+  res_e                              res_cfg_r;
 
   // Span and P0 restart
-  logic                          restart;
-  logic [CODE_W-1:0]             span;
-  logic [CODE_W-1:0]             p0;
-  logic                          p0_valid;
+  logic                              restart;
+  logic [    CODE_W-1:0]             span;
+  logic [    CODE_W-1:0]             p0;
+  logic                              p0_valid;
 
   assign restart  = !cfg_seen_r || (cfg_a.tdl_span != span_cfg_r) || (cfg_a.res != res_cfg_r);
-  assign span     = restart ? cfg_a.tdl_span : span_acc_r[ACC_W-1:2];
-  assign p0       = p0_acc_r[ACC_W-1:2];
+  assign span     = restart ? cfg_a.tdl_span : span_acc_r[SPAN_ACC_W-1:SPAN_FRAC];
+  assign p0       = p0_acc_r[P0_ACC_W-1:P0_FRAC];
   assign p0_valid = p0_measured_r && !restart;
 
   // Image match
-  logic [1:0] match;
+  // An image lies one period beyond its edge, which is P0 taps for an edge
+  // near tap 0 and S taps on average. With uneven bins the distance moves
+  // between the two along the line, so the window spans both plus the INL.
+  logic signed [DIFF_W-1:0] image_low;
+  logic signed [DIFF_W-1:0] image_high;
+  logic        [       1:0] match;
+
+  always_comb begin
+    image_low  = $signed({2'b00, span}) - TOL;
+    image_high = $signed({2'b00, span}) + TOL;
+    if (p0_valid && (p0 < span)) begin
+      image_low = $signed({2'b00, p0}) - TOL;
+    end
+    if (p0_valid && (p0 > span)) begin
+      image_high = $signed({2'b00, p0}) + TOL;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       logic signed [DIFF_W-1:0] distance;
       match[i] = 1'b0;
       for (int j = 0; j < 2; j++) begin
-        distance = $signed({2'b00, enc_a.pos[i]}) - $signed({2'b00, span}) -
-            $signed({2'b00, prev_pos_r[j]});
-        if ((2'(j) < prev_count_r) && (distance >= -TOL) && (distance <= TOL)) begin
+        distance = $signed({2'b00, enc_a.pos[i]}) - $signed({2'b00, prev_pos_r[j]});
+        if ((2'(j) < prev_count_r) && (distance >= image_low) && (distance <= image_high)) begin
           match[i] = enc_a.found[i];
         end
       end
@@ -172,16 +190,16 @@ module tw_edge_assembler #(
   assign snap_err = cfg_a.enable && (enc_a.err || contradiction);
 
   // Span and P0 measurement
-  logic              lone_image;
-  logic [CODE_W-1:0] sample;
-  logic [ ACC_W-1:0] span_acc_nxt;
-  logic [ ACC_W-1:0] p0_acc_nxt;
+  logic                  lone_image;
+  logic [    CODE_W-1:0] sample;
+  logic [SPAN_ACC_W-1:0] span_acc_nxt;
+  logic [  P0_ACC_W-1:0] p0_acc_nxt;
 
   assign lone_image = cfg_a.enable && history_r && !parity && enc_a.found[0] && !enc_a.found[1] &&
       !enc_a.more && !enc_a.err && (prev_count_r == 2'd1) && (enc_a.pos[0] > prev_pos_r[0]);
   assign sample = enc_a.pos[0] - prev_pos_r[0];
-  assign span_acc_nxt = span_acc_r - (span_acc_r >> 2) + ACC_W'(sample);
-  assign p0_acc_nxt = p0_measured_r ? p0_acc_r - (p0_acc_r >> 2) + ACC_W'(sample) : {sample, 2'b10};
+  assign span_acc_nxt = span_acc_r - (span_acc_r >> SPAN_FRAC) + SPAN_ACC_W'(sample);
+  assign p0_acc_nxt = p0_measured_r ? p0_acc_r - (p0_acc_r >> P0_FRAC) + P0_ACC_W'(sample) : {sample, 2'b10};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,7 +214,7 @@ module tw_edge_assembler #(
       span_cfg_r <= cfg_a.tdl_span;
       res_cfg_r  <= cfg_a.res;
       if (restart) begin
-        span_acc_r    <= {cfg_a.tdl_span, 2'b10};
+        span_acc_r    <= {cfg_a.tdl_span, 4'b1000};
         p0_acc_r      <= {cfg_a.tdl_span, 2'b10};
         p0_measured_r <= 1'b0;
       end else if (lone_image) begin
