@@ -487,8 +487,8 @@ module tb_table_store;
                r.rec.code
                ));
         end
-        expected[g].push_back(expect_hit(r, model_valid[r.channel], r.channel));
-        if (swaps_done == 0 && !model_valid[r.channel]) raw_before_swap++;
+        expected[g].push_back(expect_hit(r, model_valid[int'(r.channel)], int'(r.channel)));
+        if (swaps_done == 0 && !model_valid[int'(r.channel)]) raw_before_swap++;
         if (swap_seen && swap_seen_channel == int'(r.channel)) begin
           swap_burst_reads++;
           if (r.rec.edge_type == EDGE_TOT && !r.rec.tot_ovf) straddles++;
@@ -538,7 +538,8 @@ module tb_table_store;
           hits_tot_calibrated++;
           if (e.width == 0) hits_width_clamped++;
         end
-        if (!e.flags.raw && e.edge_type == EDGE_LEAD) covered[e.channel][r.rec.code] = 1;
+        if (!e.flags.raw && e.edge_type == EDGE_LEAD)
+          covered[int'(e.channel)][int'(r.rec.code)] = 1;
       end
     end
 
