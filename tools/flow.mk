@@ -84,8 +84,13 @@ tb-build-%:
 		-Irtl -f dv/tb/$*/files.f --top-module tb_$*
 
 # MUTANTS
+# The table must be committed as it stands before any run.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+
 mutants:
-	dv/mutants/run_mutants.sh dv/mutants/mutants.tsv $(FLOW_DIR)/mutants
+	@git ls-files --error-unmatch $(MUTANT_TABLE) >/dev/null 2>&1 && git diff --quiet HEAD -- $(MUTANT_TABLE) \
+		|| { echo "FAIL mutants ($(MUTANT_TABLE) is not committed as it stands)"; exit 1; }
+	dv/mutants/run_mutants.sh $(MUTANT_TABLE) $(FLOW_DIR)/mutants
 
 mutants-draw:
-	dv/mutants/draw_mutants.py dv/mutants/mutants.tsv
+	dv/mutants/draw_mutants.py $(MUTANT_TABLE)
