@@ -10,6 +10,7 @@ PARAMS_layout := NUM_CHANNELS=8 NUM_TAPS=384
 PARAMS_formal := NUM_CHANNELS=2 NUM_TAPS=16
 
 # ASAP7 SLOW CORNER
+FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS := \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
