@@ -13,9 +13,12 @@ class tw_edge;
   longint seen_cycle;  // cycle whose snapshot first shows it
   int clean_code;  // k with no perturbation
   int code;  // code the encoder must report from the first snapshot
+  int code_full;  // the same counted over every tap
+  int code_half;  // the same counted over even taps only
+  string note;  // perturbations applied
   int p0_estimate;  // taps per period from tap 0 when the edge was seen
   int code_tol;  // tolerance of the code after a late correction
-  bit half;  // seen in half resolution
+  bit half;  // line in half resolution when sampled
   bit lone;  // no other edge of the channel within two periods
 
   function new(int channel, real time_ps, bit rising, real period_ps);

@@ -14,6 +14,7 @@ class tw_exp_hit;
   bit late;  // late-corrected, may follow a later edge of its channel
   bit may_lose;  // the test allows this hit to be counted lost instead
   bit matched;
+  string note;  // perturbations of the delay line
 
   function longint frame();
     return cycle / 4096;
@@ -25,7 +26,7 @@ class tw_exp_hit;
 
   function string describe();
     return $sformatf(
-        "ch %0d %s cycle %0d (frame %0d coarse %0d) fine %0d%s width %0h%s%s",
+        "ch %0d %s cycle %0d (frame %0d coarse %0d) fine %0d%s width %0h%s%s%s",
         channel,
         edge_type == 0 ? "LEAD" : edge_type == 1 ? "TRAIL" : "TOT",
         cycle,
@@ -37,7 +38,8 @@ class tw_exp_hit;
         ) : "",
         width,
         tot_ovf ? " TOT_OVF" : "",
-        late ? " late" : ""
+        late ? " late" : "",
+        note
     );
   endfunction
 endclass

@@ -5,6 +5,7 @@ class tw_hit_gen;
   real period_ps;
   real min_gap_ps = 500.0;  // between two edges of one channel
   real late_guard_ps = 30.0;  // edges kept this far from the sampling edge
+  real start_guard_ps;  // edges kept this far after the start of a cycle
   bit allow_late;
   bit no_straddle;  // pulses never contain a frame boundary
   int generated;
@@ -33,6 +34,7 @@ class tw_hit_gen;
   function real guard(real time_ps);
     real tau = time_ps - $floor(time_ps / period_ps) * period_ps;
     if (!allow_late && tau > period_ps - late_guard_ps) return time_ps - late_guard_ps - 10.0;
+    if (tau < start_guard_ps) return time_ps + start_guard_ps;
     return time_ps;
   endfunction
 

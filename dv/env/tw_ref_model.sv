@@ -198,6 +198,7 @@ class tw_ref_model;
     int channel = edge_item.channel;
     tw_cfg cfg = cfg_at(edge_item.seen_cycle);
     tw_exp_hit hit;
+    int code;
 
     edges_seen++;
     if (edge_item.suppressed || !cfg.ch_en[channel]) begin
@@ -213,18 +214,21 @@ class tw_ref_model;
       p0_count[channel] = 0;
     end
 
+    // The encoder counts by its own resolution, the line floats odd taps by its own
+    code = cfg.half ? edge_item.code_half : edge_item.code_full;
     hit = new();
     hit.channel = channel;
+    hit.note = edge_item.note;
     if (edge_item.late && p0_measured[channel]) begin
       hit.cycle = edge_item.cycle;
-      hit.fine = edge_item.code - edge_item.p0_estimate;
+      hit.fine = code - edge_item.p0_estimate;
       hit.fine_tol = edge_item.code_tol;
       hit.late = 1'b1;
     end else begin
       hit.cycle = edge_item.seen_cycle;
-      hit.fine  = edge_item.code;
+      hit.fine  = code;
     end
-    if (!edge_item.late && edge_item.lone && edge_item.code <= 2) begin
+    if (!edge_item.late && edge_item.lone && code <= 2) begin
       p0_count[channel]++;
       if (p0_count[channel] >= P0_WARMUP) p0_measured[channel] = 1'b1;
     end
@@ -271,7 +275,7 @@ class tw_ref_model;
   function void tick(longint cycle);
     tw_cfg cfg = cfg_at(cycle);
     for (int channel = 0; channel < num_channels; channel++) begin
-      if (!tot_open[channel]) continue;
+      if (!tot_open[channel] || cycle < tot_lead[channel].cycle) continue;
       if (!cfg.ch_en[channel] || cfg.edge_mode != 2) begin
         close_overflow(channel);
       end else if (cycle - tot_lead[channel].cycle > longint'(tot_max_of[channel])) begin

@@ -32,8 +32,8 @@ class tw_scoreboard;
     reports++;
   endfunction
 
-  local function longint key(int epoch, longint frame);
-    return (longint'(epoch) << 44) | frame;
+  local function longint key(int epoch, longint frame, int channel);
+    return (longint'(epoch) << 52) | (frame << 6) | longint'(channel);
   endfunction
 
   local function bit fits(tw_exp_hit hit, logic [63:0] word);
@@ -78,13 +78,12 @@ class tw_scoreboard;
       tw_exp_hit hit = model.hits[i];
       if (hit.epoch < first_epoch || hit.epoch > last_epoch) continue;
       hit.matched = 1'b0;
-      by_frame[key(hit.epoch, hit.frame())].push_back(hit);
+      by_frame[key(hit.epoch, hit.frame(), hit.channel)].push_back(hit);
     end
 
     // MATCH RECEIVED HITS
     foreach (stream.frames[f]) begin
       tw_frame frame = stream.frames[f];
-      longint frame_key = key(frame.epoch, longint'(frame.number));
       int last_coarse[string];
       if (frame.epoch < first_epoch || frame.epoch > last_epoch || frame.is_event) continue;
       last_frame[frame.epoch] = longint'(frame.number);
@@ -92,6 +91,7 @@ class tw_scoreboard;
       foreach (frame.hits[h]) begin
         logic [63:0] word = frame.hits[h];
         tw_exp_hit best = null;
+        longint frame_key = key(frame.epoch, longint'(frame.number), int'(word[61:56]));
         string order_key = $sformatf("%0d.%0d", word[61:56], word[55:54]);
         received++;
         if (by_frame.exists(frame_key)) begin

@@ -100,7 +100,7 @@ class tw_tdl_model;
     int high = num_taps;
     while (low < high) begin
       int middle = (low + high) / 2;
-      if (cumulative[channel][middle] < age_ps) low = middle + 1;
+      if (cumulative[channel][middle] < age_ps - 1.0e-6) low = middle + 1;
       else high = middle;
     end
     return low;
@@ -228,25 +228,33 @@ class tw_tdl_model;
       if (edge_item.seen && !is_new) continue;
 
       // Start taps metastable: the edge stays hidden until the next snapshot
-      if (is_new && edge_item.cycle == cycle && position <= 2 && position > 0 && isolated &&
-          $urandom_range(
-              99
-          ) < miss_percent) begin
+      if (is_new && edge_item.cycle == cycle && position <= 2 && position > 0 && isolated && chance(
+              miss_percent
+          )) begin
         for (int tap = 0; tap < position; tap++) line[tap] = !edge_item.rising;
+        edge_item.note = {edge_item.note, $sformatf(" missed at %0d", position)};
         continue;
       end
 
-      if (away_from_ends && isolated && $urandom_range(99) < bubble_percent) begin
+      // A bubble and metastable taps never meet on one transition, because
+      // together they can exceed the three taps that the encoder resolves.
+      if (away_from_ends && isolated && chance(bubble_percent)) begin
         int width = $urandom_range(3, 1);
         for (int offset = 0; offset < width; offset++) begin
           logic swap = line[position-1-offset];
           line[position-1-offset] = line[position+offset];
           line[position+offset]   = swap;
         end
-      end
-      if (is_new && away_from_ends && isolated && $urandom_range(99) < meta_percent) begin
+        if (!edge_item.seen) begin
+          edge_item.note = {edge_item.note, $sformatf(" bubble %0d at %0d", width, position)};
+        end
+      end else if (is_new && away_from_ends && isolated && chance(meta_percent)) begin
         if ($urandom_range(1)) line[position-1] = $urandom_range(1);
         if ($urandom_range(1)) line[position] = $urandom_range(1);
+        edge_item.note = {
+          edge_item.note,
+          $sformatf(" metastable %b%b at %0d", line[position-1], line[position], position)
+        };
       end
     end
 
@@ -267,6 +275,8 @@ class tw_tdl_model;
       edge_item.late = (cycle != edge_item.cycle);
       edge_item.half = half;
       edge_item.code = code_at(line, position, edge_item.rising, half);
+      edge_item.code_full = code_at(line, position, edge_item.rising, 1'b0);
+      edge_item.code_half = code_at(line, position, edge_item.rising, 1'b1);
       edge_item.clean_code = position;
       edge_item.p0_estimate = p0_of(channel);
       edge_item.code_tol = (periodic[channel] && temperature_scale == 1.0) ? 0 : 2;
@@ -293,6 +303,10 @@ class tw_tdl_model;
       end
     end
     return 1'b1;
+  endfunction
+
+  local function bit chance(int percent);
+    return $urandom_range(99) < percent;
   endfunction
 
   local function bit current_level(int channel, real sample_time);

@@ -86,6 +86,7 @@ module tb_tdc8;
   string test_name;
   longint sink_offset;  // sink cycle minus count
   int control_errors;
+  int trailer_limit;  // cycles from a frame's end to its trailer, 0 unchecked
 
   function void fail(string text);
     errors++;
@@ -209,6 +210,7 @@ module tb_tdc8;
     wait_frame_received(last_frame);
     stream.poll();
     board.check(first_epoch, model.epoch);
+    if (trailer_limit > 0) check_trailer_times(1, trailer_limit);
 
     // COUNTERS
     read_reg(ENC_ERR, value);
@@ -255,6 +257,7 @@ module tb_tdc8;
 
   task automatic test_smoke();
     board.expect_no_loss = 1'b1;
+    trailer_limit = 64;
     configure(8'h0F, 0, 1'b0);
     sprinkle(8'hFF, frame_start(1) + 100, frame_start(3) - 100, 6, 5000.0);
     finish(3, model.epoch);
@@ -480,8 +483,8 @@ module tb_tdc8;
     for (int channel = 0; channel < 4; channel++) begin
       void'(gen.poisson(channel, frame_start(1) + 50, frame_start(5) - 50, 2.0, 1000.0, 20000.0));
     end
+    trailer_limit = 64;
     finish(5, model.epoch);
-    // finish() ends the run; the trailer deadline is checked in check_trailer_times
   endtask
 
   function automatic void check_trailer_times(longint first_frame, int limit);
@@ -569,6 +572,9 @@ module tb_tdc8;
     end
     configure(8'hFF, 1, 1'b0);
     warm_up(8'hFF, frame_start(1) + 100);
+    // Codes within a few taps of the drifting span are left out: the block
+    // may take them for late edges until its P0 follows the drift.
+    gen.start_guard_ps  = 30.0;
     line.bubble_percent = 30;
     line.meta_percent   = 30;
     line.miss_percent   = 50;
