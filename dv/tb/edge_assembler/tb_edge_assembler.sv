@@ -591,6 +591,12 @@ module tb_edge_assembler;
     add_edge_at_tap(next_snap() + 1, 2, 1'b1);
     idle(6);
 
+    // Late edge beside the image of an edge near tap 0: both fall in the
+    // image window, only one image is due
+    add_edge_at_tap(next_snap() + 1, 8, 1'b0);
+    add_edge_elapsed(next_snap() + 1, 0.3 * bin_ps[0], 1'b0);
+    idle(6);
+
     // Image at the end of the line and just beyond it
     end_tap = 0;
     for (int r = 1; r < 200; r++) begin
@@ -725,6 +731,16 @@ module tb_edge_assembler;
     train_p0(4);
     add_edge_elapsed(next_snap() + 1, 0.2 * bin_ps[0], 1'b0);
     idle(6);
+
+    // Span far off: lone images outside the window are taken as old
+    cfg_now.tdl_span = 9'(span_ideal + 30);
+    for (int k = 0; k < 10; k++) begin
+      add_edge_at_tap(next_snap() + 1, 10 + 9 * k, 1'b0);
+      idle(3);
+    end
+    cfg_now.tdl_span = 9'(span_ideal);
+    idle(3);
+    train_p0(4);
 
     // Half resolution
     cfg_now.res = RES_HALF;
