@@ -1,0 +1,407 @@
+// Testbench of the group buffer against a frame model of the hit stream.
+module tb_group_buffer;
+
+  import tw_pkg::*;
+
+  localparam int CHANNELS = GROUP_CHANNELS;
+  localparam longint AGE_DROP = AGE_LIMIT;
+  localparam int HISTORY = 64;
+
+  // RUN SETTINGS
+  int cycles = 100000;  // traffic cycles before the drain
+  int rate_permille = 10;  // hit chance per channel and cycle
+  int ready_pct = 100;  // output ready chance
+  int stall_permille = 0;  // chance per cycle to start a long output stall
+  int stall_max = 20000;
+  int tot_channels = 0;  // channels whose records wait for a pulse end
+  int edge_burst = 0;  // high rate around frame boundaries
+  int lookup_latency = LOOKUP_SLOTS;
+  int oldest_lag = 0;
+  int resets = 0;
+  int first_hit = 1;  // a hit in the first cycle after each reset
+  int mark_bound = 0;  // latest marker, in cycles after the frame end, 0 for none
+  int expect_full = 0;
+  int min_hits = 1;
+
+  // DUT PORTS
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [COUNT_W-1:0] count;
+  logic hit_valid;
+  conv_hit_t hit;
+  logic ready;
+  logic [STAMP_W-1:0] oldest_stamp;
+  logic word_valid;
+  grp_word_t word;
+  logic word_ready;
+
+  tw_group_buffer u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_count       (count),
+      .i_hit_valid   (hit_valid),
+      .i_hit         (hit),
+      .o_ready       (ready),
+      .i_oldest_stamp(oldest_stamp),
+      .o_word_valid  (word_valid),
+      .o_word        (word),
+      .i_word_ready  (word_ready)
+  );
+
+  always #1 clk = ~clk;
+
+  // MODEL STATE
+  typedef struct {
+    longint    stamp;
+    conv_hit_t hit;
+    longint    due;
+  } record_t;
+
+  logic [CHAN_W-1:0] channel_id[CHANNELS];
+  logic channel_tot[CHANNELS];
+  logic pulse_open[CHANNELS];
+  longint pulse_stamp[CHANNELS];
+  longint pulse_end[CHANNELS];
+  record_t front_q[CHANNELS][$];  // front-end pipeline
+  record_t fifo_q[CHANNELS][$];  // derandomizer
+  record_t lookup_q[$];  // arbiter output and lookup
+  int rr_next;
+
+  grp_word_t expected_q[longint][$];  // key frame x 64 + channel
+  int frame_hits[longint];
+  longint frame_now;  // next frame whose marker is due
+  longint oldest_history[HISTORY];
+
+  longint now;
+  longint total;
+  int errors = 0;
+  int hits_sent = 0;
+  int hits_checked = 0;
+  int hits_cut = 0;  // pending when a reset hit
+  int markers_checked = 0;
+  int age_drops = 0;
+  int ready_low_cycles = 0;
+  int stall_left = 0;
+  longint worst_mark = 0;
+
+  function automatic void clear_model();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      pulse_open[ch] = 1'b0;
+      front_q[ch].delete();
+      fifo_q[ch].delete();
+    end
+    lookup_q.delete();
+    expected_q.delete();
+    frame_hits.delete();
+    frame_now = 0;
+    rr_next   = 0;
+    for (int i = 0; i < HISTORY; i++) oldest_history[i] = 0;
+  endfunction
+
+  function automatic conv_hit_t make_hit(int ch, longint stamp);
+    conv_hit_t h;
+    h.stamp = stamp[STAMP_W-1:0];
+    h.channel = channel_id[ch];
+    h.edge_type = edge_e'(2'($urandom_range(2)));
+    h.flags = hit_flags_t'(3'($urandom));
+    h.fine = FINE_W'($urandom);
+    h.width = WIDTH_W'($urandom);
+    return h;
+  endfunction
+
+  function automatic grp_word_t expected_word(conv_hit_t h, longint stamp);
+    grp_word_t w;
+    w = '0;
+    w.marker = 1'b0;
+    w.seq = SEQ_W'(stamp / FRAME_CYCLES);
+    w.channel = h.channel;
+    w.edge_type = h.edge_type;
+    w.flags = h.flags;
+    w.coarse = CYCLE_W'(stamp % FRAME_CYCLES);
+    w.fine = h.fine;
+    w.width = h.width;
+    return w;
+  endfunction
+
+  // Hit reaches the buffer port: it belongs to its frame in arrival order
+  function automatic void model_present(conv_hit_t h, longint stamp);
+    longint frame = stamp / FRAME_CYCLES;
+    if (frame < frame_now) begin
+      $error("hit stamped %0d of frame %0d presented after that frame's marker", stamp, frame);
+      errors++;
+    end
+    expected_q[frame*64+h.channel].push_back(expected_word(h, stamp));
+    if (!frame_hits.exists(frame)) frame_hits[frame] = 0;
+    frame_hits[frame]++;
+    hits_sent++;
+  endfunction
+
+  function automatic void check_word(grp_word_t w);
+    longint key;
+    if (w.seq != SEQ_W'(frame_now)) begin
+      $error("word of seq %0d while frame %0d is open (marker %0b)", w.seq, frame_now, w.marker);
+      errors++;
+      return;
+    end
+    if (w.marker) begin
+      if (now < (frame_now + 1) * FRAME_CYCLES) begin
+        $error("marker of frame %0d at count %0d, before the frame end", frame_now, now);
+        errors++;
+      end
+      if (frame_hits.exists(frame_now) && frame_hits[frame_now] != 0) begin
+        $error("marker of frame %0d with %0d hits still missing", frame_now, frame_hits[frame_now]);
+        errors++;
+      end
+      if (now - (frame_now + 1) * FRAME_CYCLES > worst_mark) begin
+        worst_mark = now - (frame_now + 1) * FRAME_CYCLES;
+      end
+      if (mark_bound != 0 && now > (frame_now + 1) * FRAME_CYCLES + mark_bound) begin
+        $error("marker of frame %0d at count %0d, later than %0d cycles after its end", frame_now,
+               now, mark_bound);
+        errors++;
+      end
+      frame_hits.delete(frame_now);
+      for (int ch = 0; ch < CHANNELS; ch++) expected_q.delete(frame_now * 64 + channel_id[ch]);
+      frame_now++;
+      markers_checked++;
+      return;
+    end
+    key = frame_now * 64 + w.channel;
+    if (!expected_q.exists(key) || expected_q[key].size() == 0) begin
+      $error("unexpected hit of channel %0d in frame %0d: %p", w.channel, frame_now, w);
+      errors++;
+      return;
+    end
+    if (expected_q[key][0] !== w) begin
+      $error("frame %0d channel %0d: got %p, expected %p", frame_now, w.channel, w,
+             expected_q[key][0]);
+      errors++;
+    end
+    void'(expected_q[key].pop_front());
+    frame_hits[frame_now]--;
+    hits_checked++;
+  endfunction
+
+  // Oldest stamp still upstream of the buffer, after this cycle's hit
+  function automatic longint upstream_oldest();
+    longint oldest = now;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (pulse_open[ch] && pulse_stamp[ch] < oldest) oldest = pulse_stamp[ch];
+      if (front_q[ch].size() != 0 && front_q[ch][0].stamp < oldest) oldest = front_q[ch][0].stamp;
+      if (fifo_q[ch].size() != 0 && fifo_q[ch][0].stamp < oldest) oldest = fifo_q[ch][0].stamp;
+    end
+    foreach (lookup_q[i]) begin
+      if (lookup_q[i].stamp < oldest) oldest = lookup_q[i].stamp;
+    end
+    return oldest;
+  endfunction
+
+  // One cycle of the hit source, driven between clock edges
+  task automatic source_cycle(bit traffic);
+    int      rate;
+    record_t rec;
+    longint  phase;
+
+    // Front end
+    phase = now % FRAME_CYCLES;
+    rate  = rate_permille;
+    if (edge_burst != 0 && (phase < 16 || phase >= FRAME_CYCLES - 16)) rate = 400;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (pulse_open[ch] && now >= pulse_end[ch]) begin
+        rec.stamp = pulse_stamp[ch];
+        rec.hit   = make_hit(ch, pulse_stamp[ch]);
+        rec.due   = now + FE_LATENCY;
+        front_q[ch].push_back(rec);
+        pulse_open[ch] = 1'b0;
+      end
+      if (traffic && !pulse_open[ch] && $urandom_range(999) < rate) begin
+        pulse_open[ch]  = 1'b1;
+        pulse_stamp[ch] = now;
+        pulse_end[ch]   = channel_tot[ch] ? now + $urandom_range(TOT_MAX_LIMIT) : now;
+      end
+      while (front_q[ch].size() != 0 && front_q[ch][0].due <= now) begin
+        fifo_q[ch].push_back(front_q[ch].pop_front());
+      end
+    end
+
+    // Arbiter with the age limit
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      while (fifo_q[ch].size() != 0 && now - fifo_q[ch][0].stamp >= AGE_DROP) begin
+        void'(fifo_q[ch].pop_front());
+        age_drops++;
+      end
+    end
+    if (ready) begin
+      for (int i = 0; i < CHANNELS; i++) begin
+        int ch = (rr_next + i) % CHANNELS;
+        if (fifo_q[ch].size() != 0) begin
+          rec = fifo_q[ch].pop_front();
+          rec.due = now + lookup_latency;
+          lookup_q.push_back(rec);
+          rr_next = (ch + 1) % CHANNELS;
+          break;
+        end
+      end
+    end
+
+    // Lookup output
+    hit_valid = 1'b0;
+    hit = make_hit(0, longint'($urandom));
+    if (lookup_q.size() != 0 && lookup_q[0].due <= now) begin
+      rec = lookup_q.pop_front();
+      hit_valid = 1'b1;
+      hit = rec.hit;
+      model_present(rec.hit, rec.stamp);
+    end
+
+    // Oldest stamp, optionally stale
+    for (int i = HISTORY - 1; i > 0; i--) oldest_history[i] = oldest_history[i-1];
+    oldest_history[0] = upstream_oldest();
+    oldest_stamp = oldest_history[oldest_lag][STAMP_W-1:0];
+  endtask
+
+  task automatic sink_cycle(bit traffic);
+    if (traffic && stall_left == 0 && stall_permille != 0 && $urandom_range(
+            999
+        ) < stall_permille) begin
+      stall_left = $urandom_range(stall_max, stall_max / 4);
+    end
+    if (stall_left != 0) begin
+      stall_left--;
+      word_ready = 1'b0;
+    end else begin
+      word_ready = !traffic || ($urandom_range(99) < ready_pct);
+    end
+    if (word_valid && word_ready) check_word(word);
+  endtask
+
+  // STIMULUS
+  longint reset_at    [$];
+  longint drain_start;
+  longint drain_frame;
+  bit     traffic;
+
+  initial begin
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("rate=%d", rate_permille));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("stall=%d", stall_permille));
+    void'($value$plusargs("stall_max=%d", stall_max));
+    void'($value$plusargs("tot=%d", tot_channels));
+    void'($value$plusargs("edge_burst=%d", edge_burst));
+    void'($value$plusargs("lat=%d", lookup_latency));
+    void'($value$plusargs("lag=%d", oldest_lag));
+    void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("first_hit=%d", first_hit));
+    void'($value$plusargs("mark_bound=%d", mark_bound));
+    void'($value$plusargs("expect_full=%d", expect_full));
+    void'($value$plusargs("min_hits=%d", min_hits));
+    if (lookup_latency < 1 || lookup_latency > LOOKUP_SLOTS || oldest_lag >= HISTORY) begin
+      $fatal(1, "bad settings: lat %0d lag %0d", lookup_latency, oldest_lag);
+    end
+
+    begin
+      static int base = $urandom_range(7) * CHANNELS;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        channel_id[ch]  = CHAN_W'(base + ch);
+        channel_tot[ch] = (ch < tot_channels);
+      end
+    end
+    for (int i = 1; i <= resets; i++) begin
+      reset_at.push_back(longint'(cycles) * i / (resets + 1) + $urandom_range(FRAME_CYCLES));
+    end
+
+    // Reset from an unknown state
+    rst_n = 1'b0;
+    count = '0;
+    hit_valid = 1'b0;
+    hit = make_hit(0, longint'($urandom));
+    oldest_stamp = '0;
+    word_ready = 1'b0;
+    clear_model();
+    now   = 0;
+    total = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Traffic, resets and drain
+    drain_start = -1;
+    forever begin
+      traffic = (total < cycles);
+
+      if (reset_at.size() != 0 && total >= reset_at[0]) begin
+        void'(reset_at.pop_front());
+        rst_n = 1'b0;
+        hit_valid = 1'b0;
+        word_ready = 1'b1;
+        count = '0;
+        oldest_stamp = '0;
+        repeat ($urandom_range(
+            8, 1
+        )) begin
+          @(negedge clk);
+          total++;
+          if (ready !== 1'b0 || word_valid !== 1'b0) begin
+            $error("ready or word valid high during reset");
+            errors++;
+          end
+        end
+        foreach (frame_hits[f]) hits_cut += frame_hits[f];
+        clear_model();
+        now   = 0;
+        rst_n = 1'b1;
+        $display("reset at cycle %0d", total);
+      end
+
+      count = COUNT_W'(now);
+      if (ready === 1'b0) ready_low_cycles++;
+      sink_cycle(traffic);
+      source_cycle(traffic);
+      if (now == 0 && first_hit != 0 && traffic) begin
+        hit_valid = 1'b1;
+        hit = make_hit(0, 0);
+        model_present(hit, 0);
+      end
+
+      if (!traffic && drain_start < 0) begin
+        drain_start = now;
+        drain_frame = (now + 2 * TOT_MAX_LIMIT + 64) / FRAME_CYCLES + 1;
+      end
+      if (drain_start >= 0 && frame_now > drain_frame) break;
+      if (drain_start >= 0 && now - drain_start > 8 * FRAME_CYCLES + 2 * stall_max) begin
+        $fatal(1, "watchdog: frame %0d still open at count %0d", frame_now, now);
+      end
+
+      @(negedge clk);
+      now++;
+      total++;
+    end
+
+    // Final checks
+    foreach (frame_hits[f]) begin
+      if (frame_hits[f] != 0) begin
+        $error("frame %0d ended the run with %0d hits unsent", f, frame_hits[f]);
+        errors++;
+      end
+    end
+    if (expect_full != 0 && ready_low_cycles == 0) begin
+      $error("the buffer never filled");
+      errors++;
+    end
+    $display("hits sent %0d, checked %0d, cut by reset %0d, markers %0d", hits_sent, hits_checked,
+             hits_cut, markers_checked);
+    $display("age drops %0d, ready low %0d cycles", age_drops, ready_low_cycles);
+    if (hits_sent != hits_checked + hits_cut) begin
+      $error("%0d hits sent, %0d checked and %0d cut by reset", hits_sent, hits_checked, hits_cut);
+      errors++;
+    end
+    $display("latest marker %0d cycles after its frame end", worst_mark);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    if (markers_checked < 2 || hits_checked < min_hits) begin
+      $fatal(1, "too little checked: %0d hits, %0d markers", hits_checked, markers_checked);
+    end
+    $display("TB PASS");
+    $finish;
+  end
+
+endmodule

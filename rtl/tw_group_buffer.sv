@@ -1,0 +1,495 @@
+// Group hit buffer with a time index and scans of frames into the merger stream.
+module tw_group_buffer #(
+    parameter int DEPTH = tw_pkg::BUF_DEPTH,
+    parameter int INDEX_STEP = tw_pkg::INDEX_STEP,  // cycles between index entries, power of two
+    parameter int INDEX_ENTRIES = 256,  // power of two, covers INDEX_STEP x INDEX_ENTRIES cycles
+    parameter int QUEUE_DEPTH = 8
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The frame number above the 20-bit buffer stamp plays no part here.
+    input  logic              [tw_pkg::COUNT_W-1:0] i_count,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                    i_hit_valid,
+    input  tw_pkg::conv_hit_t                       i_hit,
+    output logic                                    o_ready,
+    input  logic              [tw_pkg::STAMP_W-1:0] i_oldest_stamp,
+    output logic                                    o_word_valid,
+    output tw_pkg::grp_word_t                       o_word,
+    input  logic                                    i_word_ready
+);
+
+  // WIDTHS AND TYPES
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int PTR_W = ADDR_W + 1;  // one wrap bit over the RAM address
+  localparam int STAMP_W = tw_pkg::BUF_STAMP_W;
+  localparam int SHORT_W = tw_pkg::STAMP_W;
+  localparam int STEP_W = $clog2(INDEX_STEP);
+  localparam int INDEX_W = $clog2(INDEX_ENTRIES);
+  localparam int TAG_W = STAMP_W - STEP_W - INDEX_W;
+  localparam int SEQ_W = tw_pkg::SEQ_W;
+  localparam int CYCLE_W = tw_pkg::CYCLE_W;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int CREDIT_W = QUEUE_W + 2;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  typedef enum logic {
+    SCAN_FRAME  = 1'b0,
+    SCAN_WINDOW = 1'b1
+  } scan_kind_e;
+
+  // One scan covers the stamps [start, stop).
+  typedef struct packed {
+    stamp_t start;
+    stamp_t stop;
+    logic [SEQ_W-1:0] seq;
+    scan_kind_e kind;
+  } scan_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+    ptr_t ptr;
+  } index_entry_t;
+
+  typedef struct packed {
+    logic marker;
+    scan_req_t req;
+  } token_t;
+
+  typedef enum logic [1:0] {
+    STATE_LOOKUP,
+    STATE_START,
+    STATE_LIMIT,
+    STATE_RUN
+  } scan_state_e;
+
+  function automatic stamp_t widen(input logic [SHORT_W-1:0] stamp, input stamp_t count);
+    logic borrow;
+    borrow = stamp > count[SHORT_W-1:0];
+    return {count[STAMP_W-1:SHORT_W] - (STAMP_W - SHORT_W)'(borrow), stamp};
+  endfunction
+
+  // Signed distance test, valid while both stamps lie within half the stamp range.
+  function automatic logic at_or_after(input stamp_t stamp, input stamp_t mark);
+    stamp_t difference;
+    difference = stamp - mark;
+    return !difference[STAMP_W-1];
+  endfunction
+
+  // INPUT STAGE
+  logic                            in_valid_r;
+  tw_pkg::conv_hit_t               in_hit_r;
+  stamp_t                          in_count_r;
+  logic              [SHORT_W-1:0] in_oldest_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r  <= 1'b0;
+      in_count_r  <= '0;
+      in_oldest_r <= '0;
+    end else begin
+      in_valid_r  <= i_hit_valid;
+      in_count_r  <= i_count[STAMP_W-1:0];
+      in_oldest_r <= i_oldest_stamp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_hit_valid) begin
+      in_hit_r <= i_hit;
+    end
+  end
+
+  // WRITE STAGE
+  ptr_t             wr_ptr_r;
+  ptr_t             head_r;
+  ptr_t             used;
+  logic             full;
+  logic             write_en;
+  tw_pkg::buf_hit_t write_data;
+
+  assign used = wr_ptr_r - head_r;
+  assign full = (used == ptr_t'(DEPTH));
+  assign write_en = in_valid_r && !full;
+
+  always_comb begin
+    write_data.stamp = widen(in_hit_r.stamp, in_count_r);
+    write_data.channel = in_hit_r.channel;
+    write_data.edge_type = in_hit_r.edge_type;
+    write_data.flags = in_hit_r.flags;
+    write_data.fine = in_hit_r.fine;
+    write_data.width = in_hit_r.width;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+    end else if (write_en) begin
+      wr_ptr_r <= wr_ptr_r + 1'b1;
+    end
+  end
+
+  // TIME INDEX
+  // The entry for stamp a holds the write pointer seen while the write stage
+  // count equals a, before that cycle's write.
+  logic [        PTR_W-1:0] index_ptr     [INDEX_ENTRIES];
+  logic [        TAG_W-1:0] index_tags    [INDEX_ENTRIES];
+  logic [INDEX_ENTRIES-1:0] index_valid_r;
+  logic                     index_load;
+  logic [      INDEX_W-1:0] index_waddr;
+
+  assign index_load  = (in_count_r[STEP_W-1:0] == '0);
+  assign index_waddr = in_count_r[STEP_W+:INDEX_W];
+
+  always_ff @(posedge i_clk) begin
+    if (index_load) begin
+      index_ptr[index_waddr]  <= wr_ptr_r;
+      index_tags[index_waddr] <= in_count_r[STAMP_W-1-:TAG_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_valid_r <= '0;
+    end else if (index_load) begin
+      index_valid_r[index_waddr] <= 1'b1;
+    end
+  end
+
+  // Index read, a 256-way mux with its own stage
+  scan_state_e                state_r;
+  scan_req_t                  req_r;
+  logic         [INDEX_W-1:0] index_raddr;
+  logic                       index_read;
+  index_entry_t               index_rd_r;
+
+  assign index_read = (state_r == STATE_LOOKUP) || (state_r == STATE_START);
+  assign index_raddr = (state_r == STATE_LOOKUP) ? req_r.start[STEP_W+:INDEX_W] : req_r.stop[STEP_W+:INDEX_W];
+
+  always_ff @(posedge i_clk) begin
+    if (index_read) begin
+      index_rd_r.valid <= index_valid_r[index_raddr];
+      index_rd_r.tag   <= index_tags[index_raddr];
+      index_rd_r.ptr   <= index_ptr[index_raddr];
+    end
+  end
+
+  // SPAN COMPLETION
+  // The oldest stamp is widened one stage after the input register, so it is
+  // compared against a write pointer that holds every hit delivered before it.
+  stamp_t oldest_r;
+  logic   passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_r <= '0;
+      passed_r <= 1'b0;
+    end else begin
+      oldest_r <= widen(in_oldest_r, in_count_r);
+      passed_r <= at_or_after(oldest_r, req_r.stop);
+    end
+  end
+
+  // SCAN CONTROL
+  ptr_t                  scan_ptr_r;
+  ptr_t                  end_ptr_r;
+  logic                  end_latched_r;
+  ptr_t                  limit_r;
+  logic                  limit_known_r;
+  ptr_t                  bound;
+  logic                  room;
+  logic                  issue_read;
+  logic                  issue_marker;
+  logic                  entry_usable;
+  logic      [TAG_W-1:0] lookup_tag;
+  ptr_t                  start_ptr;
+  logic                  limit_capture;
+  logic                  limit_lost;
+  scan_req_t             next_req;
+
+  logic                  rd0_valid_r;
+  token_t                rd0_r;
+  logic                  rd1_valid_r;
+  token_t                rd1_r;
+  logic      [QUEUE_W:0] queue_count_r;
+
+  assign bound = end_latched_r ? end_ptr_r : wr_ptr_r;
+  assign room = (CREDIT_W'(queue_count_r) + CREDIT_W'(rd0_valid_r) + CREDIT_W'(rd1_valid_r))
+      < CREDIT_W'(QUEUE_DEPTH);
+  assign issue_read = (state_r == STATE_RUN) && room && (scan_ptr_r != bound);
+  assign issue_marker = (state_r == STATE_RUN) && room && end_latched_r && (scan_ptr_r == end_ptr_r);
+
+  // A looked-up entry is used only when it was written for this stamp and lies
+  // between the head and the write pointer; otherwise the scan starts at the head.
+  assign lookup_tag = (state_r == STATE_START) ? req_r.start[STAMP_W-1-:TAG_W]
+      : req_r.stop[STAMP_W-1-:TAG_W];
+  assign entry_usable = index_rd_r.valid && (index_rd_r.tag == lookup_tag)
+      && ((index_rd_r.ptr - head_r) <= used);
+  assign start_ptr = entry_usable ? index_rd_r.ptr : head_r;
+
+  // Free limit: the write pointer at the stop stamp, taken live from the
+  // write stage or from the index when the write stage is already past it.
+  assign limit_capture = !limit_known_r && (in_count_r == req_r.stop);
+  assign limit_lost = !entry_usable && at_or_after(in_count_r, req_r.stop + 1'b1);
+
+  always_comb begin
+    next_req = req_r;
+    next_req.start = req_r.stop;
+    next_req.stop = req_r.stop + stamp_t'(tw_pkg::FRAME_CYCLES);
+    next_req.seq = req_r.seq + 1'b1;
+    next_req.kind = SCAN_FRAME;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STATE_LOOKUP;
+      req_r.start <= '0;
+      req_r.stop <= stamp_t'(tw_pkg::FRAME_CYCLES);
+      req_r.seq <= '0;
+      req_r.kind <= SCAN_FRAME;
+      scan_ptr_r <= '0;
+      end_ptr_r <= '0;
+      end_latched_r <= 1'b0;
+    end else begin
+      case (state_r)
+        STATE_LOOKUP: state_r <= STATE_START;
+        STATE_START: begin
+          scan_ptr_r <= start_ptr;
+          state_r <= STATE_LIMIT;
+        end
+        STATE_LIMIT:  state_r <= STATE_RUN;
+        default: begin
+          if (passed_r && !end_latched_r) begin
+            end_ptr_r <= wr_ptr_r;
+            end_latched_r <= 1'b1;
+          end
+          if (issue_read) begin
+            scan_ptr_r <= scan_ptr_r + 1'b1;
+          end
+          if (issue_marker) begin
+            req_r <= next_req;
+            end_latched_r <= 1'b0;
+            state_r <= STATE_LOOKUP;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= '0;
+      limit_known_r <= 1'b0;
+    end else if (issue_marker) begin
+      limit_known_r <= 1'b0;
+    end else if (limit_capture) begin
+      limit_r <= wr_ptr_r;
+      limit_known_r <= 1'b1;
+    end else if ((state_r == STATE_LIMIT) && !limit_known_r) begin
+      if (entry_usable) begin
+        limit_r <= index_rd_r.ptr;
+        limit_known_r <= 1'b1;
+      end else if (limit_lost) begin
+        limit_r <= scan_ptr_r;
+        limit_known_r <= 1'b1;
+      end
+    end
+  end
+
+  // HEAD
+  // The head follows the scan but stops at the free limit, so the next scan can
+  // rewind to its own index entry.
+  ptr_t head_nxt;
+  logic head_load;
+
+  always_comb begin
+    head_nxt = scan_ptr_r;
+    if (limit_known_r && ((scan_ptr_r - head_r) > (limit_r - head_r))) begin
+      head_nxt = limit_r;
+    end
+  end
+
+  assign head_load = (state_r == STATE_RUN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+    end else if (head_load) begin
+      head_r <= head_nxt;
+    end
+  end
+
+  // READY
+  // Leave room for the lookup's slots plus one, because the record granted in
+  // the cycle that sees ready still arrives. The hits on the port and in the
+  // input stage are counted as written, since ready is registered.
+  logic [PTR_W+1:0] committed;
+
+  assign committed = (PTR_W + 2)'(used) + (PTR_W + 2)'(in_valid_r) + (PTR_W + 2)'(i_hit_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ready <= 1'b0;
+    end else begin
+      o_ready <= committed <= (PTR_W + 2)'(DEPTH - tw_pkg::LOOKUP_SLOTS - 1);
+    end
+  end
+
+  // BUFFER RAM
+  tw_pkg::buf_hit_t read_data;
+
+  tw_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(tw_pkg::buf_hit_t))
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_we   (write_en),
+      .i_waddr(wr_ptr_r[ADDR_W-1:0]),
+      .i_wdata(write_data),
+      .i_re   (issue_read),
+      .i_raddr(scan_ptr_r[ADDR_W-1:0]),
+      .o_rdata(read_data)
+  );
+
+  // READ PIPELINE
+  tw_pkg::buf_hit_t rd1_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd0_valid_r <= 1'b0;
+      rd1_valid_r <= 1'b0;
+    end else begin
+      rd0_valid_r <= issue_read || issue_marker;
+      rd1_valid_r <= rd0_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_read || issue_marker) begin
+      rd0_r.marker <= issue_marker;
+      rd0_r.req <= req_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd0_valid_r) begin
+      rd1_r <= rd0_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd0_valid_r && !rd0_r.marker) begin
+      rd1_hit_r <= read_data;
+    end
+  end
+
+  // Window test and word
+  logic                            in_window;
+  logic                            push;
+  logic              [CYCLE_W-1:0] offset;
+  tw_pkg::grp_word_t               push_word;
+
+  assign offset = rd1_hit_r.stamp[CYCLE_W-1:0] - rd1_r.req.start[CYCLE_W-1:0];
+  assign in_window = at_or_after(
+      rd1_hit_r.stamp, rd1_r.req.start
+  ) && !at_or_after(
+      rd1_hit_r.stamp, rd1_r.req.stop
+  );
+  assign push = rd1_valid_r && (rd1_r.marker || in_window);
+
+  always_comb begin
+    push_word = '0;
+    push_word.marker = rd1_r.marker;
+    push_word.seq = rd1_r.req.seq;
+    if (!rd1_r.marker) begin
+      push_word.channel = rd1_hit_r.channel;
+      push_word.edge_type = rd1_hit_r.edge_type;
+      push_word.flags = rd1_hit_r.flags;
+      push_word.coarse = (rd1_r.req.kind == SCAN_WINDOW) ? offset : rd1_hit_r.stamp[CYCLE_W-1:0];
+      push_word.fine = rd1_hit_r.fine;
+      push_word.width = rd1_hit_r.width;
+    end
+  end
+
+  // OUTPUT QUEUE
+  tw_pkg::grp_word_t               queue_mem  [QUEUE_DEPTH];
+  logic              [QUEUE_W-1:0] queue_wr_r;
+  logic              [QUEUE_W-1:0] queue_rd_r;
+  logic                            pop;
+
+  assign o_word_valid = (queue_count_r != '0);
+  assign o_word = queue_mem[queue_rd_r];
+  assign pop = o_word_valid && i_word_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      queue_mem[queue_wr_r] <= push_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+      queue_count_r <= '0;
+    end else begin
+      if (push) begin
+        queue_wr_r <= (queue_wr_r == QUEUE_W'(QUEUE_DEPTH - 1)) ? '0 : queue_wr_r + 1'b1;
+      end
+      if (pop) begin
+        queue_rd_r <= (queue_rd_r == QUEUE_W'(QUEUE_DEPTH - 1)) ? '0 : queue_rd_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(pop);
+    end
+  end
+
+  // ASSERTIONS
+  ptr_t scan_offset;
+  ptr_t end_offset;
+
+  assign scan_offset = scan_ptr_r - head_r;
+  assign end_offset  = end_ptr_r - head_r;
+
+  a_no_write_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !full)
+  else $error("hit arrived with the buffer full");
+
+  a_used_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= ptr_t'(DEPTH));
+
+  a_scan_behind_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == STATE_RUN) |-> scan_offset <= used);
+
+  a_scan_behind_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == STATE_RUN) && end_latched_r |-> scan_offset <= end_offset && end_offset <= used);
+
+  a_limit_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      limit_known_r |-> (limit_r - head_r) <= used);
+
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && !pop |-> queue_count_r < (QUEUE_W + 1)'(QUEUE_DEPTH));
+
+  a_word_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_word_valid && !i_word_ready |=> o_word_valid && $stable(
+      o_word
+  ));
+
+  a_marker_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_marker |=> req_r.seq == $past(
+      req_r.seq
+  ) + 1'b1);
+
+  a_ready_means_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ready |-> used <= ptr_t'(DEPTH - tw_pkg::LOOKUP_SLOTS - 1));
+
+endmodule
