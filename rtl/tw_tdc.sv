@@ -88,17 +88,10 @@ module tw_tdc #(
   );
 
   // LINE CONTROL
-  // The line enables change at the boundary itself, the front end follows
-  // with the first snapshot of the new frame's cycles.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_tdl_enable   <= '0;
-      o_tdl_half_res <= 1'b0;
-    end else begin
-      o_tdl_enable   <= cfg.ch_en[NUM_CHANNELS-1:0];
-      o_tdl_half_res <= (cfg.res == RES_HALF);
-    end
-  end
+  // The active configuration is a register that loads at the boundary, so
+  // the line enables change at the boundary itself.
+  assign o_tdl_enable   = cfg.ch_en[NUM_CHANNELS-1:0];
+  assign o_tdl_half_res = (cfg.res == RES_HALF);
 
   // FRONT-END CONFIGURATION
   // The snapshot on the port shows edges of the cycle SNAP_TO_CYCLE back, so
