@@ -607,6 +607,102 @@ module tb_tdc8;
     finish(9, model.epoch);
   endtask
 
+
+  // DELAY-LINE MODEL SELF-CHECK
+  // Decodes the model's snapshots with a plain segment decoder written from
+  // the snapshot rules and compares the first-seen codes the model reports.
+  function automatic int decode_near(logic [383:0] snapshot, int position, bit half);
+    int step = half ? 2 : 1;
+    int per_segment = 16 / step;
+    int counts[24];
+    int codes[$];
+    int nearest = -1;
+    for (int segment = 0; segment < 24; segment++) begin
+      counts[segment] = 0;
+      for (int tap = 16 * segment; tap < 16 * segment + 16; tap += step)
+      counts[segment] += snapshot[tap];
+    end
+    for (int segment = 0; segment < 24; segment++) begin
+      bit partial = counts[segment] != 0 && counts[segment] != per_segment;
+      bit newer_level = (segment == 0) ? snapshot[0] : (counts[segment-1] != 0);
+      if (!partial) begin
+        if (segment > 0 && counts[segment-1] inside {0, per_segment} &&
+            (counts[segment] != 0) != (counts[segment-1] != 0)) begin
+          codes.push_back(16 * segment);
+        end
+        continue;
+      end
+      if (segment > 0 && !(counts[segment-1] inside {0, per_segment})) continue;
+      if (segment + 1 < 24 && !(counts[segment+1] inside {0, per_segment})) begin
+        int newer = 0;
+        for (int tap = 16 * segment; tap < 16 * segment + 32; tap += step)
+        newer += (snapshot[tap] == newer_level);
+        codes.push_back(16 * segment + step * newer);
+      end else begin
+        int newer = 0;
+        for (int tap = 16 * segment; tap < 16 * segment + 16; tap += step)
+        newer += (snapshot[tap] == newer_level);
+        codes.push_back(16 * segment + step * newer);
+      end
+    end
+    foreach (codes[i]) begin
+      int distance = codes[i] - position;
+      if (distance < 0) distance = -distance;
+      if (distance <= 4 && (nearest < 0 || distance < (nearest - position < 0 ? position - nearest : nearest - position))) begin
+        nearest = codes[i];
+      end
+    end
+    return nearest;
+  endfunction
+
+  task automatic test_line_model();
+    tw_tdl_model probe = new(NUM_CHANNELS, NUM_TAPS);
+    tw_hit_gen probe_gen = new(probe);
+    int checked = 0;
+    int late = 0;
+    probe.bubble_percent = 40;
+    probe.meta_percent   = 40;
+    probe.miss_percent   = 50;
+    probe_gen.allow_late = 1'b1;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      probe.set_line(channel, 200 + 20 * channel, channel % 2, 32'(300 + channel));
+      void'(probe_gen.poisson(channel, 10, 40000, 20.0, 600.0, 8000.0));
+    end
+    for (longint cycle = 0; cycle < 40010; cycle++) begin
+      bit half = (cycle / 5000) % 2;
+      probe.set_controls(cycle, 64'hFF, half);
+      probe.sample(cycle);
+      while (probe.seen_queue.size() > 0) begin
+        tw_edge edge_item = probe.seen_queue.pop_front();
+        int decoded;
+        if (edge_item.suppressed) continue;
+        decoded = decode_near(probe.snapshot_of(edge_item.seen_cycle, edge_item.channel),
+                              edge_item.clean_code, half);
+        checked++;
+        late += edge_item.late;
+        if (decoded != (half ? edge_item.code_half : edge_item.code_full)) begin
+          fail($sformatf(
+               "line model: ch %0d cycle %0d clean %0d model %0d/%0d decoded %0d half %b%s",
+               edge_item.channel,
+               edge_item.seen_cycle,
+               edge_item.clean_code,
+               edge_item.code_full,
+               edge_item.code_half,
+               decoded,
+               half,
+               edge_item.note
+               ));
+        end
+      end
+    end
+    $display("RESULT test=line_model edges=%0d late=%0d widest_bin=%0.2f", checked, late,
+             probe.widest_bin_ratio(0));
+    if (checked < 1000) fail("line model: too few edges checked");
+    if (errors != 0) $fatal(1, "TB FAIL line_model: %0d errors", errors);
+    $display("TB PASS");
+    $finish;
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -621,6 +717,7 @@ module tb_tdc8;
       "reset_traffic": test_reset_traffic();
       "bubbles_drift": test_bubbles_drift();
       "random": test_random();
+      "line_model": test_line_model();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
