@@ -27,7 +27,6 @@ module tw_ram_1r1w #(
     logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
     logic [ROW_W-1:0] wrow;
     logic [ROW_W-1:0] rrow;
-    logic [ROW_W-1:0] rrow_r;
 
     assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
 
@@ -37,12 +36,6 @@ module tw_ram_1r1w #(
     end else begin : g_one_row
       assign wrow = '0;
       assign rrow = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rrow_r <= rrow;
-      end
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -61,7 +54,26 @@ module tw_ram_1r1w #(
       end
     end
 
-    assign o_rdata = row_rdata[rrow_r][WIDTH-1:0];
+    if (ROWS > 1) begin : g_read_mux
+      logic [ROW_W-1:0] rrow_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rrow_r <= rrow;
+        end
+      end
+
+      always_comb begin
+        o_rdata = row_rdata[0][WIDTH-1:0];
+        for (int row = 1; row < ROWS; row++) begin
+          if (rrow_r == ROW_W'(row)) begin
+            o_rdata = row_rdata[row][WIDTH-1:0];
+          end
+        end
+      end
+    end else begin : g_read_one
+      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 

@@ -25,7 +25,6 @@ module tw_ram_1rw #(
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
     logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
     logic [ROW_W-1:0] row_sel;
-    logic [ROW_W-1:0] row_sel_r;
 
     assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
 
@@ -33,12 +32,6 @@ module tw_ram_1rw #(
       assign row_sel = i_addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        row_sel_r <= row_sel;
-      end
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -54,7 +47,26 @@ module tw_ram_1rw #(
       end
     end
 
-    assign o_rdata = row_rdata[row_sel_r][WIDTH-1:0];
+    if (ROWS > 1) begin : g_read_mux
+      logic [ROW_W-1:0] row_sel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          row_sel_r <= row_sel;
+        end
+      end
+
+      always_comb begin
+        o_rdata = row_rdata[0][WIDTH-1:0];
+        for (int row = 1; row < ROWS; row++) begin
+          if (row_sel_r == ROW_W'(row)) begin
+            o_rdata = row_rdata[row][WIDTH-1:0];
+          end
+        end
+      end
+    end else begin : g_read_one
+      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
