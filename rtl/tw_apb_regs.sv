@@ -541,6 +541,8 @@ module tw_apb_regs #(
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_status_nxt;
   logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_enable_nxt;
+  logic irq_enable_load;
   logic [IRQ_W-1:0] irq_event;
   logic [IRQ_W-1:0] irq_clear;
   logic irq_r;
@@ -553,6 +555,8 @@ module tw_apb_regs #(
     irq_event[IRQ_TABLE_SWAP] = i_table_swap;
     irq_clear = (write_sel == SEL_IRQ_STATUS) && i_pstrb[0] ? i_pwdata[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
+    irq_enable_load = (write_sel == SEL_IRQ_ENABLE) && i_pstrb[0];
+    irq_enable_nxt = irq_enable_load ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -566,8 +570,8 @@ module tw_apb_regs #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_enable_r <= '0;
-    end else if ((write_sel == SEL_IRQ_ENABLE) && i_pstrb[0]) begin
-      irq_enable_r <= i_pwdata[IRQ_W-1:0];
+    end else if (irq_enable_load) begin
+      irq_enable_r <= irq_enable_nxt;
     end
   end
 
@@ -575,7 +579,7 @@ module tw_apb_regs #(
     if (!i_rst_n) begin
       irq_r <= 1'b0;
     end else begin
-      irq_r <= (irq_status_nxt & irq_enable_r) != '0;
+      irq_r <= (irq_status_nxt & irq_enable_nxt) != '0;
     end
   end
 
