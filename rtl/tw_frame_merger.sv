@@ -55,9 +55,9 @@ module tw_frame_merger #(
   end
 
   // FRAME CLOSE
-  // The count steps by one every cycle and frames close in order no later
-  // than their deadline, so the count never passes a deadline unseen and an
-  // equality on the frame field is enough.
+  // The count leaves reset at zero with the merger and steps by one a cycle,
+  // and no frame stays open past its deadline, so an equality on the frame
+  // field finds every deadline and the 40-bit magnitude compare is avoided.
   logic [FRAME_W-1:0] count_frame;
   logic [CYCLE_W-1:0] count_cycle;
   logic deadline;
@@ -102,18 +102,22 @@ module tw_frame_merger #(
   assign advance = !word_valid_r || i_word_ready;
   assign hit_eligible = (phase_r == PHASE_BODY && emit_open) ? hit_waiting : '0;
 
+  // Round robin as two priority passes: groups at or above the pointer
+  // first, then all, so that no index is computed at run time.
+  logic [NUM_GROUPS-1:0] upper_groups;
+  logic [NUM_GROUPS-1:0] upper_eligible;
+  logic [NUM_GROUPS-1:0] pick;
+
   always_comb begin
-    grant = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      upper_groups[g] = (GROUP_W'(unsigned'(g)) >= rr_next_r);
+    end
+    upper_eligible = hit_eligible & upper_groups;
+    pick = (|upper_eligible) ? upper_eligible : hit_eligible;
+    grant = pick & ~(pick - 1'b1);
     grant_index = '0;
-    for (int step = NUM_GROUPS - 1; step >= 0; step--) begin
-      int g;
-      g = int'(rr_next_r) + step;
-      if (g >= NUM_GROUPS) g = g - NUM_GROUPS;
-      if (hit_eligible[g]) begin
-        grant = '0;
-        grant[g] = 1'b1;
-        grant_index = GROUP_W'(unsigned'(g));
-      end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (grant[g]) grant_index = GROUP_W'(unsigned'(g));
     end
   end
 
