@@ -234,7 +234,7 @@ module tw_group_buffer #(
   // Free limit: the write pointer at the stop stamp, taken live from the
   // write stage or from the index when the write stage is already past it.
   assign limit_capture = !limit_known_r && (in_count_r == req_r.stop);
-  assign limit_lost = !entry_usable && at_or_after(in_count_r, req_r.stop + 1'b1);
+  assign limit_lost = !entry_usable && !at_or_after(req_r.stop, in_count_r);
 
   always_comb begin
     next_req = req_r;

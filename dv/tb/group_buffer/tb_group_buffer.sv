@@ -16,6 +16,7 @@ module tb_group_buffer;
   int tot_channels = 0;  // channels whose records wait for a pulse end
   int edge_burst = 0;  // high rate around frame boundaries
   int lookup_latency = LOOKUP_SLOTS;
+  int fe_latency = FE_LATENCY;
   int oldest_lag = 0;
   int resets = 0;
   int first_hit = 1;  // a hit in the first cycle after each reset
@@ -210,7 +211,7 @@ module tb_group_buffer;
       if (pulse_open[ch] && now >= pulse_end[ch]) begin
         rec.stamp = pulse_stamp[ch];
         rec.hit   = make_hit(ch, pulse_stamp[ch]);
-        rec.due   = now + FE_LATENCY;
+        rec.due   = now + fe_latency;
         front_q[ch].push_back(rec);
         pulse_open[ch] = 1'b0;
       end
@@ -291,6 +292,7 @@ module tb_group_buffer;
     void'($value$plusargs("edge_burst=%d", edge_burst));
     void'($value$plusargs("lat=%d", lookup_latency));
     void'($value$plusargs("lag=%d", oldest_lag));
+    void'($value$plusargs("fe=%d", fe_latency));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("first_hit=%d", first_hit));
     void'($value$plusargs("mark_bound=%d", mark_bound));
