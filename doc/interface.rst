@@ -406,7 +406,12 @@ A hit is lost, and counted against its channel in STAT_LOST and in exactly
 one trailer, when:
 
 - its channel FIFO (eight hits) is full;
+- a third edge is due from one snapshot, which happens only when a channel
+  leaves TOT mode with a pulse open and the next snapshot holds two new
+  edges;
 - it has waited 2^14 cycles in its channel FIFO;
+- in triggerless mode, its group's buffer is full, which happens only when
+  the stream has been stalled for thousands of cycles;
 - its frame or event was closed before it reached the merger.
 
 Every hit found by the front end is sent exactly once in its frame, or once

@@ -41,6 +41,9 @@ module tw_group #(
   arb_rec_t arb_rec;
   logic arb_ready;
   logic [STAMP_W-1:0] arb_oldest;
+  logic lookup_ready;
+  logic discard;
+  logic [CHANNELS-1:0] discard_lost;
 
   logic buf_ready;
   logic hit_valid;
@@ -72,7 +75,9 @@ module tw_group #(
         .o_enc_err   (o_enc_err[channel])
     );
 
-    assign o_lost_inc[channel] = LOST_W'(drop_count[channel]) + LOST_W'(age_drop[channel]);
+    assign discard_lost[channel] = discard && (arb_rec.channel == CHAN_W'(FIRST_CHANNEL + channel));
+    assign o_lost_inc[channel] = LOST_W'(drop_count[channel]) + LOST_W'(age_drop[channel])
+        + LOST_W'(discard_lost[channel]);
   end
 
   // ARBITER
@@ -95,14 +100,21 @@ module tw_group #(
       .o_oldest_stamp(arb_oldest)
   );
 
+  // FULL BUFFER
+  // A full buffer drops the arbiter's record and counts it lost instead of
+  // stalling. A stall would hold records of an unfinished frame in the FIFOs,
+  // so the frame could never pass and the buffer never free.
+  assign discard = arb_valid && !buf_ready;
+  assign arb_ready = lookup_ready || discard;
+
   // LOOKUP
   tw_lookup u_lookup (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_count        (count16),
-      .i_rec_valid    (arb_valid),
+      .i_rec_valid    (arb_valid && !discard),
       .i_rec          (arb_rec),
-      .o_rec_ready    (arb_ready),
+      .o_rec_ready    (lookup_ready),
       .i_buf_ready    (buf_ready),
       .o_req          (o_tbl_req),
       .i_rsp          (i_tbl_rsp),
@@ -147,6 +159,8 @@ module tw_group #(
   );
 
   // ASSERTIONS
+  a_discard_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !lookup_ready);
   a_no_grant_and_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (age_drop & ~pop) == '0);
 
