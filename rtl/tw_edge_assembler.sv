@@ -12,7 +12,8 @@ module tw_edge_assembler #(
     output tw_pkg::fe_rec_t  [                1:0] o_rec,
     output logic                                   o_tot_open,
     output logic             [tw_pkg::STAMP_W-1:0] o_tot_stamp,
-    output logic                                   o_enc_err
+    output logic                                   o_enc_err,
+    output logic                                   o_rec_drop
 );
 
   import tw_pkg::*;
@@ -243,53 +244,57 @@ module tw_edge_assembler #(
   end
 
   // Stage B output register
-  new_edge_t  [          1:0] edge_b;
-  logic                       err_b;
-  logic                       enable_b;
-  edge_mode_e                 edge_mode_b;
-  logic                       bypass_b;
-  logic       [TOT_CYC_W-1:0] tot_max_b;
+  // The edge mode is decoded here so that the pairing stage starts from two
+  // flags instead of comparing the mode field on every path.
+  new_edge_t [          1:0] edge_b;
+  logic                      err_b;
+  logic                      tot_mode_b;
+  logic                      pass_fall_b;  // falling edges leave as EDGE_TRAIL records
+  logic                      bypass_b;
+  logic      [TOT_CYC_W-1:0] tot_max_b;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       edge_b      <= '0;
       err_b       <= 1'b0;
-      enable_b    <= 1'b0;
-      edge_mode_b <= EMODE_LEAD;
+      tot_mode_b  <= 1'b0;
+      pass_fall_b <= 1'b0;
       bypass_b    <= 1'b0;
       tot_max_b   <= '0;
     end else begin
       edge_b      <= edge_nxt;
       err_b       <= snap_err;
-      enable_b    <= cfg_a.enable;
-      edge_mode_b <= cfg_a.edge_mode;
+      tot_mode_b  <= cfg_a.enable && (cfg_a.edge_mode == EMODE_TOT);
+      pass_fall_b <= (cfg_a.edge_mode == EMODE_LEAD_TRAIL);
       bypass_b    <= cfg_a.bypass;
       tot_max_b   <= cfg_a.tot_max;
     end
   end
 
   // STAGE C: EDGE MODES AND TOT PAIRING
+  // Pairing is written out case by case instead of walking over the two
+  // edges, so that every record and flag is a few gates from the registers.
+  // It relies on two facts: a second edge comes only with a first one, and
+  // after the first edge a pulse is open exactly when that edge rises.
   logic                  open_r;
   new_edge_t             lead_r;
   logic                  lead_err_r;
   logic      [AGE_W-1:0] age_r;  // nominal cycle of the next snapshot minus leading stamp
+  logic                  age_over_r;  // age_r is beyond TOT_MAX
+  logic                  late_over_r;  // age_r - 1 is beyond TOT_MAX, for a late trailing edge
   logic                  drop_fall_r;  // trailing edge of an overflowed pulse still to come
 
-  logic                  tot_mode;
+  logic      [      1:0] rising;
+  logic      [      1:0] falling;
   logic      [AGE_W-1:0] tot_max;
-  fe_rec_t   [      3:0] cand;
-  logic      [      3:0] cand_valid;
-  logic                  open_nxt;
-  new_edge_t             lead_nxt;
-  logic                  lead_err_nxt;
-  logic                  fresh;  // leading edge opened by this snapshot
-  logic                  drop_fall_nxt;
-  logic                  orphan;
-  logic      [AGE_W-1:0] age_now;
-  logic      [AGE_W-1:0] age_nxt;
+  logic      [AGE_W-1:0] tot_max_next;  // TOT_MAX of the snapshot in stage B
 
-  assign tot_mode = enable_b && (edge_mode_b == EMODE_TOT);
-  assign tot_max  = AGE_W'(tot_max_b);
+  assign rising[0]    = edge_b[0].valid && edge_b[0].rise;
+  assign rising[1]    = edge_b[1].valid && edge_b[1].rise;
+  assign falling[0]   = edge_b[0].valid && !edge_b[0].rise;
+  assign falling[1]   = edge_b[1].valid && !edge_b[1].rise;
+  assign tot_max      = AGE_W'(tot_max_b);
+  assign tot_max_next = AGE_W'(cfg_a.tot_max);
 
   function automatic fe_rec_t single_record(input logic rise, input logic [STAMP_W-1:0] stamp,
                                             input logic [CODE_W-1:0] code, input logic err,
@@ -321,130 +326,150 @@ module tw_edge_assembler #(
     return record;
   endfunction
 
+  // Open pulse after the snapshot
+  logic      open_end;
+  logic      fresh;  // a leading edge opened by this snapshot is still the lead
+  new_edge_t lead_nxt;
+  logic      lead_err_nxt;
+  logic      end_over;
+  logic      open_nxt;
+
+  assign open_end = edge_b[1].valid ? edge_b[1].rise : edge_b[0].valid ? edge_b[0].rise : open_r;
+  assign fresh = rising[0] || rising[1];
+  assign lead_nxt = rising[1] ? edge_b[1] : rising[0] ? edge_b[0] : lead_r;
+  assign lead_err_nxt = fresh ? err_b : lead_err_r;
+  assign end_over = fresh ? (lead_nxt.late && (tot_max == '0)) : age_over_r;
+  assign open_nxt = tot_mode_b && open_end && !end_over;
+
+  // Candidate records, in the order they leave
+  fe_rec_t [3:0] cand;
+  logic    [3:0] cand_valid;
+  logic          close_lead;  // the first edge ends the open pulse within TOT_MAX
+  logic          close_fresh;  // the second edge ends the pulse the first one opened
+  logic          fresh_width;
+  logic          orphan;
+  logic          drop_fall_nxt;
+
+  assign close_lead  = falling[0] && !(edge_b[0].late ? late_over_r : age_over_r);
+  assign fresh_width = edge_b[0].late && !edge_b[1].late;
+  assign close_fresh = falling[1] && !(fresh_width && (tot_max == '0));
+
   always_comb begin
-    logic [AGE_W-1:0] width;
-    cand          = '0;
-    cand_valid    = '0;
-    open_nxt      = open_r;
-    lead_nxt      = lead_r;
-    lead_err_nxt  = lead_err_r;
-    fresh         = 1'b0;
-    drop_fall_nxt = drop_fall_r && tot_mode;
-    orphan        = 1'b0;
-    width         = '0;
+    fe_rec_t lead_overflow;
+    lead_overflow =
+        pulse_record(lead_r.stamp, lead_r.code, tot_max_b, '0, 1'b1, lead_err_r | err_b, bypass_b);
 
     // Leaving TOT mode or disable
-    if (!tot_mode && open_r) begin
-      cand[0] = pulse_record(lead_r.stamp, lead_r.code, tot_max_b, '0, 1'b1, lead_err_r | err_b,
-                             bypass_b);
-      cand_valid[0] = 1'b1;
-      open_nxt = 1'b0;
-    end
+    cand[0] = lead_overflow;
+    cand_valid[0] = !tot_mode_b && open_r;
 
-    // New edges, older first
-    for (int k = 0; k < 2; k++) begin
-      if (edge_b[k].valid) begin
-        if (!tot_mode) begin
-          cand[k+1] =
-              single_record(edge_b[k].rise, edge_b[k].stamp, edge_b[k].code, err_b, bypass_b);
-          cand_valid[k+1] = edge_b[k].rise || (edge_mode_b == EMODE_LEAD_TRAIL);
-        end else if (edge_b[k].rise) begin
-          if (open_nxt) begin
-            cand[k+1] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1,
-                                     lead_err_nxt | err_b, bypass_b);
-            cand_valid[k+1] = 1'b1;
-          end
-          open_nxt      = 1'b1;
-          lead_nxt      = edge_b[k];
-          lead_err_nxt  = err_b;
-          fresh         = 1'b1;
-          drop_fall_nxt = 1'b0;
-        end else if (open_nxt) begin
-          width = fresh ? AGE_W'(lead_nxt.late && !edge_b[k].late) : age_r - AGE_W'(edge_b[k].late);
-          if (width > tot_max) begin
-            cand[k+1] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1,
-                                     lead_err_nxt | err_b, bypass_b);
-          end else begin
-            cand[k+1] = pulse_record(
-              lead_nxt.stamp,
-              lead_nxt.code,
-              TOT_CYC_W'(width),
-              edge_b[k].code,
-              1'b0,
-              lead_err_nxt | err_b,
-              bypass_b
-            );
-          end
-          cand_valid[k+1] = 1'b1;
-          open_nxt        = 1'b0;
-        end else if (drop_fall_nxt) begin
-          drop_fall_nxt = 1'b0;
-        end else begin
-          orphan = 1'b1;
-        end
+    // New edges
+    if (tot_mode_b) begin
+      cand[1] = lead_overflow;
+      if (close_lead) begin
+        cand[1] = pulse_record(
+          lead_r.stamp,
+          lead_r.code,
+          TOT_CYC_W'(age_r - AGE_W'(edge_b[0].late)),
+          edge_b[0].code,
+          1'b0,
+          lead_err_r | err_b,
+          bypass_b
+        );
       end
+      cand[2] = pulse_record(edge_b[0].stamp, edge_b[0].code, tot_max_b, '0, 1'b1, err_b, bypass_b);
+      if (close_fresh) begin
+        cand[2] = pulse_record(
+          edge_b[0].stamp,
+          edge_b[0].code,
+          TOT_CYC_W'(fresh_width),
+          edge_b[1].code,
+          1'b0,
+          err_b,
+          bypass_b
+        );
+      end
+      cand_valid[1] = edge_b[0].valid && open_r;
+      cand_valid[2] = edge_b[1].valid && rising[0];
+    end else begin
+      cand[1] = single_record(edge_b[0].rise, edge_b[0].stamp, edge_b[0].code, err_b, bypass_b);
+      cand[2] = single_record(edge_b[1].rise, edge_b[1].stamp, edge_b[1].code, err_b, bypass_b);
+      cand_valid[1] = rising[0] || (falling[0] && pass_fall_b);
+      cand_valid[2] = rising[1] || (falling[1] && pass_fall_b);
     end
 
     // Overflow of a pulse still open
-    age_now = fresh ? AGE_W'(lead_nxt.late) : age_r;
-    if (tot_mode && open_nxt && (age_now > tot_max)) begin
-      cand[3] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1,
-                             lead_err_nxt | err_b, bypass_b);
-      cand_valid[3] = 1'b1;
-      open_nxt = 1'b0;
-      drop_fall_nxt = 1'b1;
+    cand[3] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1, lead_err_nxt | err_b,
+                           bypass_b);
+    cand_valid[3] = tot_mode_b && open_end && end_over;
+  end
+
+  assign orphan = tot_mode_b && ((falling[0] && !open_r && !drop_fall_r) ||
+                                 (falling[1] && !rising[0] && !(open_r && drop_fall_r)));
+
+  always_comb begin
+    drop_fall_nxt = 1'b0;
+    if (!edge_b[0].valid) begin
+      drop_fall_nxt = drop_fall_r;
+    end else if (!edge_b[1].valid) begin
+      drop_fall_nxt = falling[0] && open_r && drop_fall_r;
+    end
+    drop_fall_nxt = tot_mode_b && (drop_fall_nxt || cand_valid[3]);
+  end
+
+  // Pulse age for the next snapshot
+  // Both overflow flags are compared here against the TOT_MAX of the next
+  // snapshot, so that stage C reads them from registers. The next age is
+  // age_r + 1, which is beyond TOT_MAX exactly when age_r is at least TOT_MAX,
+  // saturated ages included.
+  logic [AGE_W-1:0] age_nxt;
+  logic             age_over_nxt;
+  logic             late_over_nxt;
+
+  always_comb begin
+    if (fresh) begin
+      age_nxt       = lead_nxt.late ? AGE_W'(2) : AGE_W'(1);
+      age_over_nxt  = lead_nxt.late ? (tot_max_next <= AGE_W'(1)) : (tot_max_next == '0);
+      late_over_nxt = lead_nxt.late && (tot_max_next == '0);
+    end else begin
+      age_nxt       = (&age_r) ? age_r : age_r + 1'b1;
+      age_over_nxt  = age_r >= tot_max_next;
+      late_over_nxt = age_r > tot_max_next;
     end
   end
 
-  assign age_nxt = fresh ? (lead_nxt.late ? AGE_W'(2) : AGE_W'(1)) :
-      ((&age_r) ? age_r : age_r + 1'b1);
-
   // Output packing
+  // Three records are due when a snapshot leaves TOT mode for LEAD_TRAIL
+  // with a pulse open and brings two new edges. The ports take two, so the
+  // newest record is dropped and reported on o_rec_drop to be counted lost.
   fe_rec_t [1:0] rec_nxt;
   logic    [1:0] rec_valid_nxt;
-  logic          rec_dropped;
+  logic          rec_drop_nxt;
 
   always_comb begin
-    logic [2:0] placed;
-    rec_nxt       = '0;
-    rec_valid_nxt = '0;
-    rec_dropped   = 1'b0;
-    placed        = '0;
-    for (int k = 0; k < 4; k++) begin
-      if (cand_valid[k]) begin
-        if (placed == 3'd0) begin
-          rec_nxt[0]       = cand[k];
-          rec_valid_nxt[0] = 1'b1;
-        end else if (placed == 3'd1) begin
-          rec_nxt[1]       = cand[k];
-          rec_valid_nxt[1] = 1'b1;
-        end else begin
-          // Only the first snapshot after leaving TOT mode for LEAD_TRAIL
-          // can carry three records. The newest edge is dropped and the
-          // snapshot counted as erroneous, because the ports take two.
-          rec_dropped = 1'b1;
-        end
-        placed = placed + 1'b1;
-      end
+    logic [2:0] total;
+    total = 3'(cand_valid[0]) + 3'(cand_valid[1]) + 3'(cand_valid[2]) + 3'(cand_valid[3]);
+    rec_valid_nxt[0] = |cand_valid;
+    rec_valid_nxt[1] = total >= 3'd2;
+    rec_drop_nxt = total >= 3'd3;
+    rec_nxt[0] = cand_valid[0] ? cand[0] : cand_valid[1] ? cand[1] : cand_valid[2] ? cand[2] : cand[3];
+    rec_nxt[1] = cand[3];
+    if (cand_valid[0] && cand_valid[1]) begin
+      rec_nxt[1] = cand[1];
+    end else if ((cand_valid[0] || cand_valid[1]) && cand_valid[2]) begin
+      rec_nxt[1] = cand[2];
     end
   end
 
   // Open pulse seen by span completion
+  // The oldest TOT stamp is that of the pulse open before the snapshot, or
+  // else of the first rising edge in TOT mode, which every record of the
+  // snapshot follows.
   logic               tot_open_nxt;
   logic [STAMP_W-1:0] tot_stamp_nxt;
 
-  always_comb begin
-    tot_open_nxt  = open_nxt;
-    tot_stamp_nxt = lead_nxt.stamp;
-    if (rec_valid_nxt[1] && (rec_nxt[1].edge_type == EDGE_TOT)) begin
-      tot_open_nxt  = 1'b1;
-      tot_stamp_nxt = rec_nxt[1].stamp;
-    end
-    if (rec_valid_nxt[0] && (rec_nxt[0].edge_type == EDGE_TOT)) begin
-      tot_open_nxt  = 1'b1;
-      tot_stamp_nxt = rec_nxt[0].stamp;
-    end
-  end
+  assign tot_open_nxt  = open_r || (tot_mode_b && fresh);
+  assign tot_stamp_nxt = open_r ? lead_r.stamp : rising[0] ? edge_b[0].stamp : edge_b[1].stamp;
 
   // Stage C registers
   always_ff @(posedge i_clk) begin
@@ -453,20 +478,26 @@ module tw_edge_assembler #(
       lead_r      <= '0;
       lead_err_r  <= 1'b0;
       age_r       <= '0;
+      age_over_r  <= 1'b0;
+      late_over_r <= 1'b0;
       drop_fall_r <= 1'b0;
       o_rec_valid <= '0;
       o_enc_err   <= 1'b0;
+      o_rec_drop  <= 1'b0;
       o_tot_open  <= 1'b0;
     end else begin
       open_r      <= open_nxt;
       drop_fall_r <= drop_fall_nxt;
       o_rec_valid <= rec_valid_nxt;
-      o_enc_err   <= err_b || orphan || rec_dropped;
+      o_enc_err   <= err_b || orphan;
+      o_rec_drop  <= rec_drop_nxt;
       o_tot_open  <= tot_open_nxt;
       if (open_nxt) begin
-        lead_r     <= lead_nxt;
-        lead_err_r <= lead_err_nxt;
-        age_r      <= age_nxt;
+        lead_r      <= lead_nxt;
+        lead_err_r  <= lead_err_nxt;
+        age_r       <= age_nxt;
+        age_over_r  <= age_over_nxt;
+        late_over_r <= late_over_nxt;
       end
     end
   end
@@ -551,10 +582,22 @@ module tw_edge_assembler #(
   a_open_pulse_reported :
   assert property (p_open_pulse_reported);
 
-  property p_no_pulse_when_disabled;
-    @(posedge i_clk) disable iff (!i_rst_n) !enable_b |=> !open_r;
+  property p_no_pulse_outside_tot;
+    @(posedge i_clk) disable iff (!i_rst_n) !tot_mode_b |=> !open_r;
   endproperty
-  a_no_pulse_when_disabled :
-  assert property (p_no_pulse_when_disabled);
+  a_no_pulse_outside_tot :
+  assert property (p_no_pulse_outside_tot);
+
+  property p_drop_with_full_ports;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rec_drop |-> (&o_rec_valid);
+  endproperty
+  a_drop_with_full_ports :
+  assert property (p_drop_with_full_ports);
+
+  property p_open_pulse_not_dropped;
+    @(posedge i_clk) disable iff (!i_rst_n) open_r |-> !drop_fall_r;
+  endproperty
+  a_open_pulse_not_dropped :
+  assert property (p_open_pulse_not_dropped);
 
 endmodule

@@ -28,6 +28,7 @@ module tb_edge_assembler;
   logic                   tot_open;
   logic     [STAMP_W-1:0] tot_stamp;
   logic                   enc_err;
+  logic                   rec_drop;
 
   tw_coarse_timer u_timer (
       .i_clk       (clk),
@@ -46,7 +47,8 @@ module tb_edge_assembler;
       .o_rec      (rec),
       .o_tot_open (tot_open),
       .o_tot_stamp(tot_stamp),
-      .o_enc_err  (enc_err)
+      .o_enc_err  (enc_err),
+      .o_rec_drop (rec_drop)
   );
 
   // BEHAVIOURAL LINE
@@ -144,6 +146,8 @@ module tb_edge_assembler;
   int                    overflows_seen;
   int                    pulses_seen;
   int                    err_pulses_seen;
+  int                    lost_expected;  // records the model finds no port for
+  int                    lost_seen;
 
   // TRAFFIC CONTROL
   int                    err_rate;  // one encoder error per this many snapshots, 0 for none
@@ -174,6 +178,7 @@ module tb_edge_assembler;
   typedef struct {
     exp_record_t        recs[$];
     bit                 err;
+    int                 lost;
     bit                 tot_open;
     logic [STAMP_W-1:0] tot_oldest;
   } exp_cycle_t;
@@ -367,8 +372,13 @@ module tb_edge_assembler;
     after_reset = 1'b0;
 
     // Expected outputs of this snapshot
-    out.err = snap_err || orphan || (cand.size() > 2);
-    while (cand.size() > 2) void'(cand.pop_back());
+    // A record beyond the two ports is lost, not an encoder error.
+    out.err = snap_err || orphan;
+    out.lost = 0;
+    while (cand.size() > 2) begin
+      void'(cand.pop_back());
+      out.lost++;
+    end
     out.recs = cand;
     out.tot_open = pulse_open;
     out.tot_oldest = lead_stamp;
@@ -413,6 +423,7 @@ module tb_edge_assembler;
       expected.delete(abs_cycle);
     end else begin
       want.err = 1'b0;
+      want.lost = 0;
       want.tot_open = 1'b0;
       want.tot_oldest = '0;
     end
@@ -456,6 +467,16 @@ module tb_edge_assembler;
       errors++;
     end
     if (enc_err) err_pulses_seen++;
+    if (want.lost > 1) begin
+      $error("cycle %0d: model drops %0d records, the port counts one", abs_cycle, want.lost);
+      errors++;
+    end
+    if (rec_drop != (want.lost != 0)) begin
+      $error("cycle %0d: rec_drop %b, expected %0d records lost", abs_cycle, rec_drop, want.lost);
+      errors++;
+    end
+    if (rec_drop) lost_seen++;
+    lost_expected += want.lost;
     if (tot_open != want.tot_open) begin
       $error("cycle %0d: tot_open %b, expected %b", abs_cycle, tot_open, want.tot_open);
       errors++;
@@ -819,6 +840,8 @@ module tb_edge_assembler;
     overflows_seen = 0;
     pulses_seen = 0;
     err_pulses_seen = 0;
+    lost_expected = 0;
+    lost_seen = 0;
     abs_cycle = 0;
     reset_cycle = 0;
     count_expect = 0;
@@ -862,14 +885,23 @@ module tb_edge_assembler;
     idle(40);
 
     $display(
-        "checked %0d cycles, %0d records (%0d late, %0d pulses, %0d overflows), %0d orphans, %0d error pulses, P0 %0d (%0s)",
+        "checked %0d cycles, %0d records (%0d late, %0d pulses, %0d overflows), %0d orphans, %0d error pulses, %0d lost, P0 %0d (%0s)",
         checks, records_seen, late_seen, pulses_seen, overflows_seen, orphans_seen,
-        err_pulses_seen, p0_acc >> 2, p0_measured ? "measured" : "unmeasured");
+        err_pulses_seen, lost_seen, p0_acc >> 2, p0_measured ? "measured" : "unmeasured");
     foreach (expected[cycle]) begin
-      if (cycle < abs_cycle || expected[cycle].recs.size() != 0 || expected[cycle].err) begin
+      if (cycle < abs_cycle || expected[cycle].recs.size() != 0 || expected[cycle].err ||
+          expected[cycle].lost != 0) begin
         $error("expected outputs of cycle %0d never checked", cycle);
         errors++;
       end
+    end
+    if (lost_seen != lost_expected) begin
+      $error("%0d records reported lost, the model lost %0d", lost_seen, lost_expected);
+      errors++;
+    end
+    if (test_name == "directed" && lost_expected == 0) begin
+      $error("the mode change from TOT to LEAD_TRAIL lost no record");
+      errors++;
     end
     if (records_seen < 20) begin
       $error("only %0d records checked", records_seen);
