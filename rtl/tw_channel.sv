@@ -23,6 +23,8 @@ module tw_channel #(
   logic [1:0] rec_valid;
   fe_rec_t [1:0] rec;
   logic fifo_empty;
+  logic rec_drop;
+  logic [LOST_INC_W-1:0] fifo_drop;
 
   // ENCODER
   tw_encoder #(
@@ -47,7 +49,8 @@ module tw_channel #(
       .o_rec      (rec),
       .o_tot_open (o_tot_open),
       .o_tot_stamp(o_tot_stamp),
-      .o_enc_err  (o_enc_err)
+      .o_enc_err  (o_enc_err),
+      .o_rec_drop (rec_drop)
   );
 
   // DERANDOMIZER
@@ -59,13 +62,18 @@ module tw_channel #(
       .o_head_valid(o_head_valid),
       .o_head      (o_head),
       .i_pop       (i_pop),
-      .o_drop_count(o_drop_count),
+      .o_drop_count(fifo_drop),
       .o_empty     (fifo_empty)
   );
+
+  // LOST RECORDS
+  assign o_drop_count = fifo_drop + LOST_INC_W'(rec_drop);
 
   // ASSERTIONS
   a_pop_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
+  a_fifo_drop_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_drop <= 2'd2);
   a_empty_matches_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_empty |-> !o_head_valid);
 

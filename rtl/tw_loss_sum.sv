@@ -1,7 +1,7 @@
 // Pipelined total of the per-channel lost-hit increments.
 module tw_loss_sum #(
     parameter int NUM_CHANNELS = 64,
-    parameter int SUM_W = $clog2(NUM_CHANNELS * 4 + 1)
+    parameter int SUM_W = $clog2(NUM_CHANNELS * (2 ** tw_pkg::LOST_W - 1) + 1)
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -11,7 +11,7 @@ module tw_loss_sum #(
 
   import tw_pkg::*;
 
-  localparam int LOST_MAX = 4;  // per channel and cycle, all sources together
+  localparam int LOST_MAX = 2 ** LOST_W - 1;  // per channel and cycle, all sources together
   localparam int LEVELS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int LEAVES = 2 ** LEVELS;
   localparam int LEVELS_PER_STAGE = 2;  // adds of up to SUM_W bits chained in one cycle
@@ -74,9 +74,7 @@ module tw_loss_sum #(
     $error("SUM_W cannot hold the largest total");
   end
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
-    input_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lost_inc[c] <= LOST_W'(unsigned'(LOST_MAX)));
-  end
+  a_sum_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sum));
 
 endmodule

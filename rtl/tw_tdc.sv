@@ -36,7 +36,7 @@ module tw_tdc #(
 
   localparam int GROUP_SIZE = (NUM_CHANNELS < GROUP_CHANNELS) ? NUM_CHANNELS : GROUP_CHANNELS;
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_SIZE;
-  localparam int LOSS_SUM_W = $clog2(NUM_CHANNELS * 4 + 1);
+  localparam int LOSS_SUM_W = $clog2(NUM_CHANNELS * (2 ** LOST_W - 1) + 1);
   localparam int CFG_DELAY = SNAP_TO_CYCLE;
 
   // TIME BASE
@@ -210,7 +210,8 @@ module tw_tdc #(
   end
 
   tw_loss_sum #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SUM_W       (LOSS_SUM_W)
   ) u_loss_sum (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
