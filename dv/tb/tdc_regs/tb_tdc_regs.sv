@@ -1111,6 +1111,20 @@ module tb_tdc_regs;
     wait_count(frame_start(2) + 100);
     missing = score_hits(1);
     check_equal("lost after the second reset", lost_in_epoch(), 0);
+
+    // Reset in the access phase of a write
+    @(negedge clk);
+    raw_setup(ADDR_CH_EN_LO, 1'b1, 32'h0000_00FF, 3'b000);
+    @(negedge clk);
+    apb.penable = 1'b1;
+    start_reset();
+    repeat (2) @(negedge clk);
+    raw_idle();
+    end_reset();
+    @(negedge clk);
+    check_all_rw();
+    wait_count(frame_start(1) + 100);
+    check_equal("frames after the third reset", score_hits(0), 0);
   endtask
 
   task automatic test_stream_basic();
