@@ -651,8 +651,10 @@ module tw_apb_regs #(
   end
 
   assign o_prdata  = prdata_r;
-  assign o_pready  = pready_r;
-  assign o_pslverr = pslverr_r;
+  // The reset is synchronous, so a ready left from the last access would show
+  // in the first reset cycle. The port is masked with the reset to avoid it.
+  assign o_pready  = pready_r && i_rst_n;
+  assign o_pslverr = pslverr_r && i_rst_n;
 
   // ASSERTIONS
   a_access_after_setup :
