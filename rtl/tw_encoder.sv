@@ -233,6 +233,9 @@ module tw_encoder #(
     assign offset_nxt[s] = half_s2 ? OFFSET_W'({offset_count[s], 1'b0}) : OFFSET_W'(offset_count[s]);
   end
 
+  // A segment left unresolved reports no transition. With err set, found,
+  // pos and rise list the transitions resolved elsewhere, still in order
+  // from tap 0, and level is still the start level.
   assign err_nxt = !(&resolved);
 
   logic [NUM_SEGS-1:0] event_r;
@@ -329,6 +332,15 @@ module tw_encoder #(
   assert property (i_rst_n [* ENC_LATENCY] |=> o_cfg == $past(i_cfg, ENC_LATENCY));
 
   a_odd_half_held :
-  assert property (!load_odd |=> $stable(odd_count_r));
+  assert property (i_cfg.res == RES_HALF || !i_cfg.enable |=> $stable(odd_count_r));
+
+  a_counts_held :
+  assert property (!i_cfg.enable |=> $stable(even_count_r));
+
+  a_events_held :
+  assert property (!cfg_r1.enable |=> $stable(event_r) && $stable(offset_r));
+
+  a_output_held :
+  assert property (!cfg_r2.enable |=> $stable(enc_r));
 
 endmodule

@@ -1,0 +1,4 @@
+rtl/tw_pkg.sv
+rtl/tw_encoder.sv
+dv/tb/encoder/tb_encoder_lane.sv
+dv/tb/encoder/tb_encoder.sv
