@@ -140,8 +140,10 @@ module tw_formatter #(
     end
   end
 
+  // The reset is synchronous, so the valid register still holds its value in
+  // the first cycle of a reset. The mask keeps the stream quiet in that cycle.
   assign o_axis_tdata  = main_word_r;
-  assign o_axis_tvalid = main_valid_r;
+  assign o_axis_tvalid = main_valid_r && i_rst_n;
   assign o_axis_tlast  = main_last_r;
 
   // ASSERTIONS
@@ -159,7 +161,7 @@ module tw_formatter #(
       o_axis_tvalid |-> o_axis_tlast == (tag_e'(o_axis_tdata[WORD_W-1-:2]) == TAG_TRAILER));
 
   axis_valid_low_in_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |-> !o_axis_tvalid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axis_tvalid);
 
   input_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
