@@ -157,9 +157,19 @@ neighbours of different level, and is merged into one transition counted
 over both. Metastable taps next to a transition move the code by the number
 of taps that resolved to the other level.
 
+A bubble is merged across a boundary only while each of the two segments
+holds at most three taps of the other segment's clean level. When segment 0
+is partial, the tap 0 level is the level that fills more of the segment's
+lower half than of its upper half. A partial last segment always counts as
+one transition. Metastable start taps show as a transition at a code no
+higher than the number of taps that resolved to the new level, which the
+block cannot tell from a real edge at tap 1 to 3.
+
 In half resolution the odd taps carry no information and are ignored. Only
 even taps are counted, and the code is the segment's first tap plus twice
-the number of its even taps that hold the newer level.
+the number of its even taps that hold the newer level. Codes are then even,
+an edge at an odd k is reported at k + 1, and an edge at the last tap is
+not seen.
 
 The encoder reports the level at tap 0 and the two transitions nearest tap
 0. A snapshot it cannot resolve is counted as an encoder error (register
@@ -173,7 +183,9 @@ are:
   last tap.
 
 A partial segment between clean neighbours of the same level holds two
-transitions (a pulse narrower than a segment) and is an encoder error.
+transitions (a pulse narrower than a segment) and is an encoder error. The
+transitions of an unresolved segment are not reported. The snapshot's other
+transitions are reported with ENC_ERR set.
 
 Edges
 -----
@@ -186,7 +198,9 @@ new from these facts:
   the previous snapshot;
 - an edge reported at code r in one snapshot appears again at about r + S in
   the next, where S is the channel's measured image distance, and is then
-  old. The match tolerance is eight taps.
+  old. A transition matches when its distance from r lies between
+  min(S, P0) - 12 and max(S, P0) + 12 taps (P0 only once measured). The
+  tolerance covers the spread of the image distance along an uneven line.
 
 Everything else nearest tap 0 is new, up to two per snapshot. When the
 parity says no edge is new, an unmatched transition is taken as old. Any
@@ -200,12 +214,18 @@ back to its own cycle e and P0 is subtracted from its code, so every
 reported code lies in [0, P0).
 
 S and P0 start from TDL_SPAN after reset, after a change of resolution and
-after an applied change of TDL_SPAN. S is then measured from lone edges
-(level unchanged, one transition visible, one new edge in the previous
-snapshot). P0 is measured only from edges first seen within two taps of tap
-0. Until P0 has been measured no late correction is made, so a late edge
-seen before that keeps its code and is reported one cycle late. A channel
-keeps its measured S and P0 when it is disabled and enabled again.
+after an applied change of TDL_SPAN. A sample q - r is taken when the tap 0
+level is unchanged, exactly one transition q is visible with no error, and
+the previous snapshot had exactly one new edge r below q. S follows every
+sample with a weight of 1/16. P0 follows only samples with r of two taps or
+less: the first such sample sets it, and later ones are weighted 1/4. Until
+P0 has been measured no late correction is made, so a late edge seen before
+that keeps its code and is reported one cycle late. A channel keeps its
+measured S and P0 when it is disabled and enabled again.
+
+The first enabled snapshot after reset or after a disabled one has no
+history, so every transition it shows is new (a third one is an encoder
+error).
 
 Two edges of one channel are resolved exactly when they are at least 32
 taps apart on the line, which is about 200 ps.
@@ -227,13 +247,17 @@ Edge modes
      - one TOT hit per pulse, with the time of the rising edge and the
        width to the next falling edge
 
-In TOT mode a pulse still open TOT_MAX cycles after its rising edge (the
-count minus the rising edge's cycle exceeds TOT_MAX) leaves at once as a TOT
-hit with TOT_OVF set and the width field all ones (2^21 - 1). The falling
-edge that later ends it is dropped without an error. A falling edge with no
-open rising edge is dropped and counted as an encoder error. When a channel
-is disabled, or leaves TOT mode, an open pulse leaves at once as a TOT hit
-with TOT_OVF.
+In TOT mode a pulse overflows when a snapshot's cycle e minus the rising
+edge's cycle exceeds TOT_MAX, with TOT_MAX taken from that snapshot's
+configuration. It then leaves at once as a TOT hit with TOT_OVF set and the
+width field all ones (2^21 - 1), and the falling edge that later ends it is
+dropped without an error. A falling edge that comes more than TOT_MAX cycles
+after its rising edge gives the same overflow hit. A rising edge while a
+pulse is open closes that pulse as an overflow hit and opens a new one. A
+falling edge with no open rising edge is dropped and counted as an encoder
+error. When a channel is disabled, or leaves TOT mode, an open pulse leaves
+at once as a TOT hit with TOT_OVF. ENC_ERR on a TOT hit is set when the
+snapshot of its rising edge or the snapshot that closed it had an error.
 
 Conversion
 ----------
@@ -337,7 +361,8 @@ Every word is 64 bits with a type tag in bits 63:62. Tag 00 is never sent.
    * - 59:46
      - hit word count of the frame or event
    * - 45:32
-     - lost count, saturating at 2^14 - 1
+     - lost count, saturating at 2^14 - 1 (LOST_SAT is set only when more
+       hits than that were lost)
    * - 31:0
      - CRC-32
 
@@ -587,7 +612,15 @@ Access codes: A, a shadow that APPLY makes active; B, active at the next
 frame boundary after the write; C, a 32-bit saturating counter that any
 write clears (the write does not raise PSLVERR). Reset values are 0 unless
 given. Read-write registers read back the written value, not the active
-one.
+one. The reserved value 3 of MODE.edges and CAL_CTRL.mode is stored as 0.
+CH_EN bits of channels the build does not have read as 0. TRIG_COUNT counts
+rising edges of ``i_trigger`` in either readout mode. GATED_LO and GATED_HI
+read 0 until the power controller is built.
+
+An event in cycle c is seen by a read whose first access cycle is c + 2 or
+later (c + 3 for ENC_ERR). A clearing write drops the events of the two
+cycles before it along with the count, and keeps the events of its own
+cycle.
 
 Writing 1 to APPLY captures the values that the A registers hold at that
 write, and they become active together at the next frame boundary. A
@@ -598,7 +631,8 @@ rising edge that is itself a frame boundary takes effect at the boundary
 after it.
 
 ``o_irq`` is high, one cycle after the event, while any IRQ_STATUS bit is
-set whose IRQ_ENABLE bit is set.
+set whose IRQ_ENABLE bit is set. It follows a write of IRQ_ENABLE or
+IRQ_STATUS one cycle after the write.
 
 Where requests meet
 -------------------
