@@ -618,9 +618,9 @@ rising edges of ``i_trigger`` in either readout mode. GATED_LO and GATED_HI
 read 0 until the power controller is built.
 
 An event in cycle c is seen by a read whose first access cycle is c + 2 or
-later (c + 3 for ENC_ERR). A clearing write drops the events of the two
-cycles before it along with the count, and keeps the events of its own
-cycle.
+later (c + 3 for ENC_ERR). An event in the cycle of a clearing write is
+kept. Whether an event in the two cycles before a clearing write is cleared
+with the count or kept is not specified.
 
 Writing 1 to APPLY captures the values that the A registers hold at that
 write, and they become active together at the next frame boundary. A
@@ -644,7 +644,8 @@ Where requests meet
    * - Requests
      - Outcome
    * - Counter write and increment in one cycle
-     - the counter holds that cycle's increment
+     - the counter holds that cycle's increment; an increment of the two
+       cycles before may be cleared or kept
    * - IRQ_STATUS clear and a new event of the same bit in one cycle
      - the bit stays set
    * - Two APPLY writes before one boundary
