@@ -27,7 +27,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Span completion, the time index and frame sequencing run on the
        ungated clock and use the time itself as a bound, so an empty group
        marks each frame a fixed few cycles after its end.
-     - tdc8 gated_groups (trailer within 64 cycles); gating not built
+     - tdc8 gated_groups (every trailer within 64 cycles of its frame end, 26
+       measured); group_buffer empty; clock gating not built
    * - R2
      - Continuous calibration reaches an enabled channel with no hits and
        waits for ever, so no other table is refreshed.
@@ -43,7 +44,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - P0 measured only from edges first seen within two taps of tap 0.
        S only predicts images, with an eight-tap tolerance. With even
        parity an unmatched transition is old.
-     - edge_assembler uneven-bin cases; tdc8 span_mismatch
+     - edge_assembler directed and random runs on a line with uneven bins
+       (each reported time within 60 ps of the true edge); tdc8
+       span_mismatch
    * - R4
      - A swap chain across groups (channel 0 into the spare, then channel 8
        into the freed table) leaves the freed table's port driven by the
@@ -53,7 +56,7 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Owner register per table, rewritten at the swap. The old table
        stays with its group for a guard covering the lookup and the TOT
        second read before the engine gets it.
-     - table_store swap-chain case
+     - table_store chain and random_c (TOT reads straddling swaps)
    * - R5
      - The channel under calibration is disabled mid-collection and the
        next channel's codes land on the old histogram.
@@ -67,14 +70,14 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - High
      - An open TOT record leaves with TOT_OVF on disable or on leaving TOT
        mode, and the assembler state resets on enable.
-     - edge_assembler disable mid-pulse; tdc8 mode_change
+     - edge_assembler directed; tdc8 mode_change
    * - R7
      - A change from LEAD_TRAIL to TOT at a boundary meets a falling edge
        still in the front end, which is dropped as an orphan.
      - Medium
      - The configuration travels with the snapshot through the front end.
        The line enables change at the boundary.
-     - edge_assembler mode change; tdc8 mode_change
+     - edge_assembler directed and mixed; tdc8 mode_change
    * - R8
      - A hit sent in triggerless mode is sent again by a triggered window
        that reaches back over it after a mode change.
@@ -89,7 +92,7 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - High
      - The write pointer is latched when the group passes the frame end
        and the scan stops there.
-     - group_buffer; tdc64 hit_loss
+     - group_buffer steady and boundary; tdc64 hit_loss_8mhz (no hit lost)
    * - R10
      - A burst of 16 triggers whose deadlines count from arrival closes
        most events before they start.
@@ -126,7 +129,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        latency from the macro's sampling, whatever the gates do, so a
        group never marks a frame before the latest hit of that frame has
        reached its FIFO.
-     - tdc8 frame_edges (hits in the last cycle); gating not built
+     - tdc8 frame_edges (hits in the last cycle of a frame); clock gating
+       not built
    * - R15
      - A channel is disabled and enabled again, its P0 restarts from a
        TDL_SPAN that is 12 taps short, and 4% of its hits are moved to the
@@ -135,7 +139,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Measured S and P0 are kept through disable and enable. After reset,
        a resolution change or a TDL_SPAN change no late correction is made
        until P0 has been measured.
-     - edge_assembler re-enable case; tdc8 span_mismatch
+     - edge_assembler directed (disable and enable keep S and P0); tdc8
+       span_mismatch
    * - R16
      - Records held in a stalled FIFO outlive their 16-bit stamp, pass the
        age check and leave 65,536 cycles late.
@@ -159,5 +164,6 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Medium
      - These registers take effect at the next frame boundary after their
        own write. APPLY captures the shadow registers at its own write.
-     - Register design; their effects are not visible until triggered
-       readout, calibration and power control are built
+     - tdc_regs apply (APPLY captures at its own write); the B registers'
+       effects are not visible until triggered readout, calibration and
+       power control are built
