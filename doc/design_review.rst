@@ -4,7 +4,8 @@ Design review
 The microarchitecture was reviewed before any RTL was written, by reviewers
 who had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
-plan later added R14 to R18. Each row gives the failing case, its severity,
+plan later added R14 to R18, and a change made during the RTL work
+added R19. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
 ``+TEST`` case. "Not built" marks a row whose unit is not in the RTL yet.
@@ -167,3 +168,15 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - tdc_regs apply (APPLY captures at its own write); the B registers'
        effects are not visible until triggered readout, calibration and
        power control are built
+   * - R19
+     - Triggerless, the stream stalls long enough to fill a group buffer
+       while a record of the current frame still waits in a channel FIFO.
+       The arbiter stalls on the full buffer, the frame can never pass, no
+       entry is freed, and the group hangs until the age limit drops the
+       record 2^14 cycles later, losing every FIFO's hits meanwhile.
+     - High
+     - In triggerless mode a full buffer drops the arbiter's record and
+       counts it lost instead of stalling, so the frame passes and the
+       buffer frees.
+     - Not yet shown by a test: the tdc8 backpressure stall of several
+       frames does not fill a buffer

@@ -1,0 +1,129 @@
+# Tewkesbury-TDC
+
+Tewkesbury-TDC is the digital back end of a 64-channel time-to-digital
+converter for time-of-flight and TOF-PET detectors. Each channel's tapped
+delay line is an analog macro outside the block that delivers one registered
+384-tap snapshot per clock. The block finds the edges in the snapshots,
+stamps them with a common coarse count, converts tap positions into fine
+times through per-channel calibration tables, and sends hit words in frames
+on a 64-bit AXI4-Stream. A host configures it over APB4. Everything runs on
+one 575 MHz clock, and the reference flow is ASAP7.
+
+The ports, registers, word formats and rules are specified in
+`doc/interface.rst`. The review of the microarchitecture and the tests that
+cover each finding are in `doc/design_review.rst`. The software view of the
+registers is `sw/tw_tdc_regs.h`.
+
+## Block diagram
+
+```
+ i_tdl_snapshot ─► encoder ─► edge assembler ─► channel FIFO ─┐  x8 a group
+                                                               ▼
+                                   group arbiter ─► lookup ─► group buffer ─┐  x8 groups
+                                                      ▲                     │
+                                                      │                     ▼
+                                              table store            frame merger
+                                          (65 tables, 1 spare)              │
+                                                                            ▼
+ APB4 ◄──► registers and counters       coarse timer        formatter, CRC-32 ─► AXI4-Stream
+```
+
+## Features
+
+- 64 channels in groups of eight, one snapshot per channel and cycle, no
+  dead time. The build sizes are parameters: 64 channels (the product),
+  8 channels (the layout build) and 2 channels with 16 taps (the proof
+  build).
+- Bubble-tolerant encoder with segmented ones counting over 16-tap segments,
+  up to two transitions a snapshot, and an error flag for patterns it cannot
+  resolve. Half resolution ignores the odd taps and holds the odd half of
+  the counting logic.
+- Edge assembly that reports every edge once, measures the line's span per
+  channel, moves late-seen edges back to their own cycle, and supports
+  leading edge, leading and trailing edge, and time over threshold with
+  overflow.
+- Eight-deep channel FIFOs, round robin per group, and an age limit on
+  stalled records.
+- Table store with one table per channel and a spare, owner registers and a
+  guarded swap, and a per-group lookup that converts codes to 12-bit fine
+  times (raw codes while a table is not valid or calibration is bypassed).
+- 512-hit group buffers with a time index. Frames of 4,096 cycles close when
+  every group has passed their end or 1,024 cycles after it. Late hits are
+  counted, never delayed.
+- Frame headers with 40-bit frame numbers, trailers with hit count, lost
+  count and CRC-32, and a registered skid buffer on the stream.
+- APB4 register block with shadow configuration applied at frame
+  boundaries, per-channel lost-hit counters and an interrupt.
+
+## Building and testing
+
+The test command is `make ci`. It runs lint (Verilator and slang on the
+three builds), every testbench in the simulator of record and in Verilator,
+and the elaboration check of synthesis. `.ci/run` installs what is missing
+and calls it. The tools behind each step, their versions and the
+commands are described in `tools/README.rst`.
+
+| Target | What it does |
+|--------|--------------|
+| `make lint` | Verilator `-Wall` and slang on the full, layout and proof builds |
+| `make test` | every testbench in `dv/tb/`, in both simulators |
+| `make test-NAME` | one testbench, e.g. `make test-tdc8` |
+| `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
+| `make synth` | synthesis of the 64-channel design at the ASAP7 slow corner |
+| `make synth-layout` | synthesis of the 8-channel build |
+| `make mutants` | planted faults applied to copies of the tree, see `dv/mutants/` |
+
+Testbenches: `encoder`, `edge_assembler`, `table_store` and `group_buffer`
+test those units alone. `tdc8`, `tdc_regs` and `tdc64` test the top level
+against a transaction-level reference model and a delay-line model with
+uneven bins, bubbles, metastable taps and temperature drift. `reg_header`
+checks the C header against the register package.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|--------|--------|----------|-------------|
+| Hit loss, 64 channels, Poisson 4 MHz each, LEAD, stream ready 90% | no loss | 0 of 13,727 hits lost | `make test-tdc64` |
+| Hit loss, 64 channels, Poisson 8 MHz each, LEAD, stream ready 90% | below 1e-3, every loss counted | 0 of 19,327 hits lost | `make test-tdc64` |
+| Hit loss, as above in TOT mode (reported beside the target) | none stated | 0 of 12,889 hits lost | `make test-tdc64` |
+| Trailer after the frame end, four channels enabled, stream ready | within 64 cycles | 26 cycles | `make test-tdc8` (gated_groups) |
+
+The hit-loss figures are the simulator of record's runs of 8, 6 and 4
+frames. Synthesis figures are given in the known issues below, because the
+clock is not yet met with margin.
+
+## Known issues
+
+- The code-density engine is not built. No table is ever valid, so every
+  hit leaves RAW with its tap code. CAL_CTRL, CAL_TIMEOUT and CAL_STAT have
+  no effect beyond the BYPASS flag. The time-difference resolution and
+  calibration accuracy targets are not measured.
+- Triggered readout is not built. MODE.readout = TRIGGERED, TRIG_LAT and
+  TRIG_WIN have no effect and the block keeps sending frames. TRIG_LOST stays
+  0. Design review rows R8, R10, R11 and R16 have no test yet.
+- The power controller is not built. No clock is gated, `i_tdl_activity`
+  and `i_test_mode` are unused, PWR_CTRL has no effect and GATED_LO/HI read
+  0. The power targets are not measured. The encoder keeps its even/odd
+  split only through its first stage, so half resolution still clocks about
+  170 flops per channel that it could hold.
+- Timing is not met with margin. Synthesis of the 64-channel design
+  (`make synth`) estimates the 575 MHz clock met with 30 ps to spare after
+  repair, but by ideal clocks before repair the worst slack was -233 ps in
+  the edge assembler and, after that was restructured, -161 ps in the group
+  arbiter's span-completion tree.
+- Layout (`make pnr`), equivalence checking, the gate-level test from an
+  unknown state, the coverage target and the formal proofs are not written
+  yet.
+- In triggerless mode a full group buffer drops and counts the arbiter's
+  records instead of stalling, which only happens after the stream has been
+  stalled for thousands of cycles. Triggered mode will have to stall
+  instead.
+- A group buffer scan that lags more than four frames behind the count
+  starts at the buffer head, which loses nothing but keeps the buffer full
+  longer.
+- The 32-bit counters' saturation is not simulated (it needs 2^32 events).
+- In the top-level tests late-corrected edges are checked within two taps
+  of the model's code, and the 8 MHz hit-loss run lost no hit, so counted
+  losses are exercised only by `tdc8` backpressure and `tdc_regs` counters.
+- Verilator stops at the first `$error`, so a failing Verilator log shows
+  only the first mismatch. The simulator of record's log shows all of them.
