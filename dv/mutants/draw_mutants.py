@@ -62,10 +62,20 @@ def read_operators():
     return operators
 
 
+def run_exists(test):
+    bench, _, run = test.partition(":")
+    runs = ROOT / "dv" / "tb" / bench / "runs.txt"
+    if not run or not runs.exists():
+        return False
+    return any(line.split()[:1] == [run] for line in runs.read_text().splitlines())
+
+
 def read_tests():
     tests = []
     for line in (HERE / "tests.tsv").read_text().splitlines()[1:]:
         pattern, test = line.split("\t")
+        if not run_exists(test):
+            sys.exit(f"tests.tsv: {test} is not a testbench and one of its runs")
         tests.append((pattern, test))
     return tests
 
