@@ -11,7 +11,7 @@ KIT_SEQ_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RV
 .PHONY: ci lint elab synth mutants mutants-draw
 
 ci:
-	@$(MAKE) --no-print-directory -k lint test elab
+	@$(MAKE) --no-print-directory -k lint test elab mutants
 
 # LINT
 LINT_CHECKS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) \
@@ -84,13 +84,15 @@ tb-build-%:
 		-Irtl -f dv/tb/$*/files.f --top-module tb_$*
 
 # MUTANTS
-# The table must be committed as it stands before any run.
+# The table must be committed as it stands before any run. Each row runs the
+# one test it names, in the simulator of record only, JOBS rows at a time.
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_DIR := $(BUILD)/mutants
 
 mutants:
 	@git ls-files --error-unmatch $(MUTANT_TABLE) >/dev/null 2>&1 && git diff --quiet HEAD -- $(MUTANT_TABLE) \
 		|| { echo "FAIL mutants ($(MUTANT_TABLE) is not committed as it stands)"; exit 1; }
-	dv/mutants/run_mutants.sh $(MUTANT_TABLE) $(FLOW_DIR)/mutants
+	@tools/run_mutants.sh $(MUTANT_TABLE) $(MUTANT_DIR) $(MUTANT_IDS)
 
 mutants-draw:
 	dv/mutants/draw_mutants.py $(MUTANT_TABLE)
