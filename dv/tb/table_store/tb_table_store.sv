@@ -1,8 +1,9 @@
 // Table store and per-group lookups against an engine model and a reference converter.
-module tb_table_store;
+module tb_table_store #(
+    parameter int NUM_CHANNELS = 16
+);
   import tw_pkg::*;
 
-  localparam int NUM_CHANNELS = 16;
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
   localparam int NUM_CODES = TABLE_WORDS * TABLE_LANES;
   localparam int FRACTION = 2 ** FINE_W;
