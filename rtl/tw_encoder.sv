@@ -93,13 +93,23 @@ module tw_encoder #(
     end
   end
 
-  assign load_even = i_cfg.enable;
-  assign load_odd  = i_cfg.enable && (i_cfg.res == RES_FULL);
-
   logic [NUM_SEGS-1:0][PARITY_W-1:0] even_count_r;
   logic [NUM_SEGS-1:0][PARITY_W-1:0] odd_count_r;
   logic [QUARTER_W-1:0] start_even_r;
   logic [QUARTER_W-1:0] start_odd_r;
+  logic cfg_change;
+  logic even_moved;
+  logic odd_moved;
+
+  // A bank loads only when its counts move or the configuration changes, so
+  // a held line clocks nothing. The configuration term also fills a bank at
+  // the first enabled snapshot after reset or after half resolution, before
+  // the comparison can trust what the bank holds.
+  assign cfg_change = i_cfg != cfg_r1;
+  assign even_moved = (even_count_nxt != even_count_r) || (start_even_nxt != start_even_r);
+  assign odd_moved  = (odd_count_nxt != odd_count_r) || (start_odd_nxt != start_odd_r);
+  assign load_even  = i_cfg.enable && (cfg_change || even_moved);
+  assign load_odd   = i_cfg.enable && (i_cfg.res == RES_FULL) && (cfg_change || odd_moved);
 
   always_ff @(posedge i_clk) begin
     if (load_even) begin
@@ -115,6 +125,15 @@ module tw_encoder #(
       odd_count_r <= odd_count_nxt;
       start_odd_r <= start_odd_nxt;
     end
+  end
+
+  // Every configuration change of an enabled channel also loads stage 1, so
+  // this flag alone tells stage 2 that its inputs moved.
+  logic counts_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) counts_new_r <= 1'b0;
+    else counts_new_r <= load_even || load_odd;
   end
 
   // STAGE 2: CLASSIFY AND MERGE
@@ -159,7 +178,8 @@ module tw_encoder #(
   logic [NUM_SEGS-1:0][SEG_W:0] offset_count;
   logic [NUM_SEGS-1:0] event_nxt;
   logic [NUM_SEGS-1:0] rise_nxt;
-  logic [NUM_SEGS-1:0][OFFSET_W-1:0] offset_nxt;
+  logic [NUM_SEGS-1:0][OFFSET_W-2:0] offset_high_nxt;  // offset without its lowest bit
+  logic [NUM_SEGS-1:0] offset_low_nxt;
   logic err_nxt;
 
   for (genvar s = 0; s < NUM_SEGS; s++) begin : g_event
@@ -230,7 +250,11 @@ module tw_encoder #(
 
     assign event_nxt[s] = boundary_event[s] || single_event[s] || pair_event[s];
     assign rise_nxt[s] = left_level[s];
-    assign offset_nxt[s] = half_s2 ? OFFSET_W'({offset_count[s], 1'b0}) : OFFSET_W'(offset_count[s]);
+    // A half-resolution offset is even, so its lowest bit lives in the odd
+    // bank and the shared bank holds the rest.
+    assign offset_high_nxt[s] = half_s2 ? (OFFSET_W - 1)'(offset_count[s])
+                                        : (OFFSET_W - 1)'(offset_count[s] >> 1);
+    assign offset_low_nxt[s] = offset_count[s][0];
   end
 
   // A segment left unresolved reports no transition. With err set, found,
@@ -238,29 +262,60 @@ module tw_encoder #(
   // from tap 0, and level is still the start level.
   assign err_nxt = !(&resolved);
 
+  logic load_events;
+  logic load_events_odd;
   logic [NUM_SEGS-1:0] event_r;
   logic [NUM_SEGS-1:0] rise_r;
-  logic [NUM_SEGS-1:0][OFFSET_W-1:0] offset_r;
+  logic [NUM_SEGS-1:0][OFFSET_W-2:0] offset_high_r;
+  logic [NUM_SEGS-1:0] offset_low_r;
   logic level_r;
   logic err_r;
 
+  assign load_events = counts_new_r;
+  assign load_events_odd = counts_new_r && (cfg_r1.res == RES_FULL);
+
   always_ff @(posedge i_clk) begin
-    if (cfg_r1.enable) begin
-      event_r  <= event_nxt;
-      rise_r   <= rise_nxt;
-      offset_r <= offset_nxt;
-      level_r  <= start_level;
-      err_r    <= err_nxt;
+    if (load_events) begin
+      event_r       <= event_nxt;
+      rise_r        <= rise_nxt;
+      offset_high_r <= offset_high_nxt;
+      level_r       <= start_level;
+      err_r         <= err_nxt;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (load_events_odd) begin
+      offset_low_r <= offset_low_nxt;
+    end
+  end
+
+  logic events_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) events_new_r <= 1'b0;
+    else events_new_r <= load_events;
+  end
+
   // STAGE 3: FIRST TWO TRANSITIONS
+  // Positions are selected without their lowest bit, which comes from the
+  // odd bank alone.
+  typedef struct packed {
+    logic level;
+    logic [1:0] found;
+    logic [1:0] rise;
+    logic [1:0][CODE_W-2:0] pos_high;
+    logic more;
+    logic err;
+  } select_t;
+
   logic [NUM_SEGS:0] seen_one;  // at least one event below the segment
   logic [NUM_SEGS:0] seen_two;  // at least two events below the segment
   logic [NUM_SEGS-1:0] first_hot;
   logic [NUM_SEGS-1:0] second_hot;
-  logic [NUM_SEGS-1:0][CODE_W-1:0] candidate_pos;
-  enc_out_t enc_nxt;
+  logic [NUM_SEGS-1:0][CODE_W-2:0] candidate_high;
+  select_t select_nxt;
+  logic [1:0] position_low_nxt;
 
   assign seen_one[0] = 1'b0;
   assign seen_two[0] = 1'b0;
@@ -270,35 +325,66 @@ module tw_encoder #(
     assign seen_two[s+1] = seen_two[s] || (seen_one[s] && event_r[s]);
     assign first_hot[s] = event_r[s] && !seen_one[s];
     assign second_hot[s] = event_r[s] && seen_one[s] && !seen_two[s];
-    assign candidate_pos[s] = CODE_W'(s * SEG_TAPS) + CODE_W'(offset_r[s]);
+    assign candidate_high[s] = (CODE_W - 1)'(s * SEG_TAPS / 2) + (CODE_W - 1)'(offset_high_r[s]);
   end
 
   always_comb begin
-    enc_nxt = '0;
-    enc_nxt.level = level_r;
-    enc_nxt.found = {seen_two[NUM_SEGS], seen_one[NUM_SEGS]};
-    enc_nxt.more = |(event_r & seen_two[NUM_SEGS-1:0]);
-    enc_nxt.err = err_r;
+    select_nxt = '0;
+    select_nxt.level = level_r;
+    select_nxt.found = {seen_two[NUM_SEGS], seen_one[NUM_SEGS]};
+    select_nxt.more = |(event_r & seen_two[NUM_SEGS-1:0]);
+    select_nxt.err = err_r;
     for (int s = 0; s < NUM_SEGS; s++) begin
-      enc_nxt.pos[0]  = enc_nxt.pos[0] | (candidate_pos[s] & {CODE_W{first_hot[s]}});
-      enc_nxt.pos[1]  = enc_nxt.pos[1] | (candidate_pos[s] & {CODE_W{second_hot[s]}});
-      enc_nxt.rise[0] = enc_nxt.rise[0] | (rise_r[s] & first_hot[s]);
-      enc_nxt.rise[1] = enc_nxt.rise[1] | (rise_r[s] & second_hot[s]);
+      if (first_hot[s]) select_nxt.pos_high[0] = select_nxt.pos_high[0] | candidate_high[s];
+      if (second_hot[s]) select_nxt.pos_high[1] = select_nxt.pos_high[1] | candidate_high[s];
+      select_nxt.rise[0] = select_nxt.rise[0] | (rise_r[s] & first_hot[s]);
+      select_nxt.rise[1] = select_nxt.rise[1] | (rise_r[s] & second_hot[s]);
     end
   end
 
-  enc_out_t enc_r;
+  assign position_low_nxt[0] = |(offset_low_r & first_hot);
+  assign position_low_nxt[1] = |(offset_low_r & second_hot);
+
+  logic load_select;
+  logic load_select_odd;
+  select_t select_r;
+  logic [1:0] position_low_r;
+
+  assign load_select = events_new_r;
+  assign load_select_odd = events_new_r && (cfg_r2.res == RES_FULL);
 
   always_ff @(posedge i_clk) begin
-    if (cfg_r2.enable) begin
-      enc_r <= enc_nxt;
+    if (load_select) begin
+      select_r <= select_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_select_odd) begin
+      position_low_r <= position_low_nxt;
     end
   end
 
   // OUTPUTS
   // The last stage holds stale data while the channel is disabled, so the
-  // output is forced to zero rather than the register reset.
-  assign o_enc = cfg_r3.enable ? enc_r : '0;
+  // output is forced to zero rather than the register reset. The odd bank
+  // is stale in half resolution, where every position is even.
+  logic [1:0] position_low;
+  enc_out_t enc;
+
+  assign position_low = (cfg_r3.res == RES_FULL) ? position_low_r : 2'b00;
+
+  always_comb begin
+    enc = '0;
+    enc.level = select_r.level;
+    enc.found = select_r.found;
+    enc.rise = select_r.rise;
+    enc.more = select_r.more;
+    enc.err = select_r.err;
+    for (int i = 0; i < 2; i++) enc.pos[i] = {select_r.pos_high[i], position_low[i]};
+  end
+
+  assign o_enc = cfg_r3.enable ? enc : '0;
   assign o_cfg = cfg_r3;
 
   // ASSERTIONS
@@ -332,15 +418,59 @@ module tw_encoder #(
   assert property (i_rst_n [* ENC_LATENCY] |=> o_cfg == $past(i_cfg, ENC_LATENCY));
 
   a_odd_half_held :
-  assert property (i_cfg.res == RES_HALF || !i_cfg.enable |=> $stable(odd_count_r));
+  assert property (i_cfg.res == RES_HALF || !i_cfg.enable |=> $stable(
+      odd_count_r
+  ) && $stable(
+      start_odd_r
+  ));
+
+  a_odd_offsets_held :
+  assert property (cfg_r1.res == RES_HALF || !cfg_r1.enable |=> $stable(offset_low_r));
+
+  a_odd_positions_held :
+  assert property (cfg_r2.res == RES_HALF || !cfg_r2.enable |=> $stable(position_low_r));
+
+  a_half_positions_even :
+  assert property (o_cfg.res == RES_HALF |-> !o_enc.pos[0][0] && !o_enc.pos[1][0]);
 
   a_counts_held :
-  assert property (!i_cfg.enable |=> $stable(even_count_r));
+  assert property (!i_cfg.enable |=> $stable(even_count_r) && $stable(start_even_r));
 
   a_events_held :
-  assert property (!cfg_r1.enable |=> $stable(event_r) && $stable(offset_r));
+  assert property (!cfg_r1.enable |=> $stable(
+      event_r
+  ) && $stable(
+      offset_high_r
+  ) && $stable(
+      level_r
+  ));
 
   a_output_held :
-  assert property (!cfg_r2.enable |=> $stable(enc_r));
+  assert property (!cfg_r2.enable |=> $stable(select_r));
+
+  a_events_load_enabled :
+  assert property (load_events |-> cfg_r1.enable);
+
+  a_select_load_enabled :
+  assert property (load_select |-> cfg_r2.enable);
+
+  // Odd taps carry no information in half resolution, so only the even taps
+  // have to hold for the pipeline to stay quiet.
+  logic [NUM_TAPS/2-1:0] even_taps_all;
+  logic [NUM_TAPS/2-1:0] odd_taps_all;
+
+  for (genvar t = 0; t < NUM_TAPS / 2; t++) begin : g_taps_all
+    assign even_taps_all[t] = i_snapshot[2*t];
+    assign odd_taps_all[t]  = i_snapshot[2*t+1];
+  end
+
+  a_held_line_quiet :
+  assert property (i_rst_n ##1 ($stable(
+      i_cfg
+  ) && $stable(
+      even_taps_all
+  ) && (i_cfg.res == RES_HALF || $stable(
+      odd_taps_all
+  ))) [* 3] |-> !load_even && !load_odd && !load_events && !load_select);
 
 endmodule

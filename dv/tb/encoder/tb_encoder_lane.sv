@@ -40,6 +40,8 @@ module tb_encoder_lane #(
   int seen_rise;
   int seen_cross_bubble;
   int seen_end_edge;
+  int seen_held;
+  int seen_held_switch;  // held line across a change of resolution or enable
 
   logic [NUM_TAPS-1:0] snapshot;
   fe_cfg_t cfg;
@@ -343,6 +345,7 @@ module tb_encoder_lane #(
   endfunction
 
   // DRIVER
+  line_t last_line;
   entry_t pending;
   entry_t history[3];
   int history_count;
@@ -354,6 +357,7 @@ module tb_encoder_lane #(
   task automatic apply(input line_t line, input bit known_valid, input enc_out_t known);
     enc_out_t model;
     @(negedge i_clk);
+    last_line = line;
     snapshot = line;
     cfg = plan;
     model = model_encode(line, cfg.res == RES_HALF);
@@ -393,6 +397,54 @@ module tb_encoder_lane #(
 
   task automatic apply_free(input line_t line);
     apply(line, 1'b0, '0);
+  endtask
+
+  // Repeats the last line for some snapshots. In half resolution the odd
+  // taps are drawn again, since only the even taps carry the line there.
+  task automatic hold_line(input int count, input bit evolve);
+    line_t line;
+    for (int i = 0; i < count; i++) begin
+      if (evolve) evolve_plan();
+      line = last_line;
+      if (plan.res == RES_HALF) for (int t = 1; t < NUM_TAPS; t += 2) line[t] = 1'($urandom);
+      seen_held++;
+      if (plan.res != cfg.res || plan.enable != cfg.enable) seen_held_switch++;
+      apply_free(line);
+    end
+  endtask
+
+  // A held line must still give its own result after every change of
+  // resolution or enable, also when the odd bank was left stale in half
+  // resolution and the odd taps moved meanwhile.
+  task automatic run_held();
+    int edges [3];
+    int count;
+    plan.enable = 1'b1;
+    for (int n = 0; n < 24; n++) begin
+      plan.res = RES_FULL;
+      case (n % 3)
+        0: apply_free(random_segments());
+        1: apply_free(random_runs(60));
+        default: begin
+          count = place_edges(pick(1, 3), 1'b1, n % 2 == 1, edges);
+          apply_known(count, edges, 1'($urandom), BUBBLE_MAX);
+        end
+      endcase
+      hold_line(pick(1, 3), 1'b0);
+      plan.res = RES_HALF;
+      hold_line(pick(1, 4), 1'b0);
+      plan.res = RES_FULL;
+      if (n % 2 == 1) begin
+        for (int t = 1; t < NUM_TAPS; t += 2) last_line[t] = 1'($urandom);
+      end
+      hold_line(pick(1, 3), 1'b0);
+      plan.enable = 1'b0;
+      hold_line(pick(1, 3), 1'b0);
+      plan.enable = 1'b1;
+      hold_line(pick(1, 3), 1'b0);
+      plan.tdl_span = CODE_W'($urandom);
+      hold_line(pick(1, 2), 1'b0);
+    end
   endtask
 
   // DIRECTED CASES
@@ -508,11 +560,14 @@ module tb_encoder_lane #(
 
     run_directed(1'b0);
     run_directed(1'b1);
+    run_held();
 
     for (int c = 0; c < cycles; c++) begin
       evolve_plan();
       kind = pick(0, 99);
-      if (kind < 35) begin
+      if (kind < 10) begin
+        hold_line(pick(1, 6), 1'b1);
+      end else if (kind < 35) begin
         count = place_edges(pick(1, 3), plan.res == RES_HALF, 1'b0, edges);
         apply_known(count, edges, 1'($urandom), BUBBLE_MAX);
       end else if (kind < 50) begin
@@ -530,9 +585,9 @@ module tb_encoder_lane #(
     o_holes  = coverage_holes();
     o_checks = checks_enabled;
     $display(
-        "lane %0d: %0d enabled (%0d known, %0d half), %0d disabled, %0d after reset, err %0d, two %0d, more %0d, cross bubbles %0d",
+        "lane %0d: %0d enabled (%0d known, %0d half), %0d disabled, %0d after reset, err %0d, two %0d, more %0d, cross bubbles %0d, held %0d (%0d across a switch)",
         NUM_TAPS, checks_enabled, checks_known, checks_half, checks_disabled, checks_after_reset,
-        seen_err, seen_two, seen_more, seen_cross_bubble);
+        seen_err, seen_two, seen_more, seen_cross_bubble, seen_held, seen_held_switch);
     o_done = 1'b1;
   end
 
@@ -616,6 +671,7 @@ module tb_encoder_lane #(
     if (NUM_SEGS >= 2 && seen_err == 0) holes++;
     if (seen_rise == 0 || seen_fall == 0) holes++;
     if (seen_end_edge == 0) holes++;
+    if (seen_held == 0 || seen_held_switch == 0) holes++;
     if (NUM_SEGS >= 2 && seen_cross_bubble == 0) holes++;
     if (NUM_SEGS >= 3 && seen_two == 0) holes++;
     if (NUM_SEGS >= 5 && seen_more == 0) holes++;
