@@ -607,6 +607,201 @@ module tb_tdc8;
     finish(9, model.epoch);
   endtask
 
+  // LONG STALL
+  // Worst-case occupancy of one channel FIFO if the arbiter reached the
+  // channel only once every interval cycles, from the records the model
+  // expects (a TOT record enters at its trailing edge).
+  function automatic int fifo_worst(int channel, int interval, longint first_cycle,
+                                    longint last_cycle);
+    longint arrivals[$];
+    int occupancy = 0;
+    int worst = 0;
+    int next = 0;
+    foreach (model.hits[i]) begin
+      tw_exp_hit hit = model.hits[i];
+      longint cycle = hit.cycle;
+      if (hit.epoch != model.epoch || hit.channel != channel) continue;
+      if (hit.edge_type == 2 && !hit.tot_ovf) cycle += longint'(hit.width >> 12);
+      if (cycle >= first_cycle && cycle <= last_cycle) arrivals.push_back(cycle);
+    end
+    arrivals.sort();
+    for (longint cycle = first_cycle; cycle <= last_cycle; cycle++) begin
+      while (next < arrivals.size() && arrivals[next] == cycle) begin
+        occupancy++;
+        next++;
+      end
+      if (occupancy > worst) worst = occupancy;
+      if (cycle % interval == interval - 1 && occupancy > 0) occupancy--;
+    end
+    return worst;
+  endfunction
+
+  function automatic int hits_between(longint first_cycle, longint last_cycle);
+    int total = 0;
+    foreach (model.hits[i]) begin
+      tw_exp_hit hit = model.hits[i];
+      if (hit.epoch == model.epoch && hit.cycle >= first_cycle && hit.cycle <= last_cycle) total++;
+    end
+    return total;
+  endfunction
+
+  function automatic tw_frame received_frame(longint number);
+    foreach (stream.frames[i]) begin
+      if (stream.frames[i].epoch == stream.epoch && longint'(stream.frames[i].number) == number) begin
+        return stream.frames[i];
+      end
+    end
+    return null;
+  endfunction
+
+  function automatic longint trailer_count(tw_frame frame);
+    return longint'(frame.trailer_cycle) - sink_offset;
+  endfunction
+
+  // Eight channels at 16 MHz bring 128 Mhit/s to the one group, 0.223 hits a
+  // cycle, so a stalled stream fills the 512-entry buffer in about 2,300
+  // cycles. Stall A (frame 2 + 200 to frame 3 + 50, 3,946 cycles) brings
+  // about 880 hits, and stall B (frame 4 + 1,000 to frame 7 + 300, 3.1
+  // frames) about 2,800. After frame 7 the rate drops to 4 MHz.
+  //
+  // Stall A shows that the buffer filled. It ends before the deadline of
+  // frame 2, and frame 2's trailer must be accepted before that deadline, so
+  // no hit was lost to a closed frame. The stall is shorter than 2^14 cycles
+  // and LEAD or TOT pulses never bring a third edge. The generated hits are
+  // checked to keep every channel FIFO below 8 even if the arbiter reached a
+  // channel only once per round of its group. What remains is a full buffer,
+  // and the lost count must reach the hits of the stall minus the buffer,
+  // the FIFOs and 64 words of output pipeline.
+  task automatic test_long_stall(int edge_mode);
+    localparam int BUFFER_HITS = 512;
+    localparam int FIFO_HITS = 8 * 8;
+    localparam int OUTPUT_SLACK = 64;
+    localparam int DROP_MARGIN = 64;  // cycles around a stall in which hits may be lost
+    longint stall_a_start = frame_start(2) + 200;
+    longint stall_a_end = frame_start(3) + 50;
+    longint stall_b_start = frame_start(4) + 1000;
+    longint stall_b_end = frame_start(7) + 300;
+    int interval = (edge_mode == 2) ? 16 : 8;
+    int arrived_a;
+    int lost_a;
+    int arrived_b;
+    int lost_b;
+    int held_a;
+    tw_frame frame;
+
+    board.expect_no_loss = 1'b1;
+    configure(8'hFF, edge_mode, 1'b0);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      void'(gen.poisson(channel, frame_start(1) + 50, frame_start(7), 16.0, 1000.0, 5000.0));
+      void'(gen.poisson(channel, frame_start(7), frame_start(10) - 50, 4.0, 1000.0, 5000.0));
+    end
+
+    wait_count(stall_a_start);
+    sink.stall(int'(stall_a_end - stall_a_start));
+    wait_count(stall_b_start);
+    sink.stall(int'(stall_b_end - stall_b_start));
+
+    // Hits of the stalls may be lost. A hit still on its way to the merger
+    // when stall B began is lost with frame 4 at its deadline, and one that
+    // arrives just after a release may still find the buffer full.
+    wait_frame_received(10);
+    stream.poll();
+    foreach (model.hits[i]) begin
+      tw_exp_hit hit = model.hits[i];
+      if (hit.epoch != model.epoch) continue;
+      if ((hit.cycle >= stall_a_start - DROP_MARGIN && hit.cycle <= stall_a_end + DROP_MARGIN) ||
+          (hit.cycle >= stall_b_start - DROP_MARGIN && hit.cycle <= stall_b_end + DROP_MARGIN)) begin
+        hit.may_lose = 1'b1;
+      end
+    end
+
+    // NO FIFO CAN OVERFLOW AT THIS RATE
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      int worst = fifo_worst(channel, interval, frame_start(1), frame_start(10));
+      if (worst >= 8) begin
+        fail($sformatf("channel %0d: generated hits could fill its FIFO (%0d)", channel, worst));
+      end
+    end
+
+    // STALL A FILLED THE BUFFER
+    frame = received_frame(2);
+    if (frame == null) fail("frame 2 not received");
+    else begin
+      longint trailer_delay = trailer_count(frame) - frame_start(3);
+      if (trailer_delay >= 1024) begin
+        fail($sformatf(
+             "frame 2 trailer %0d cycles after its end: the buffer fill is not shown", trailer_delay
+             ));
+      end
+      held_a = 0;
+      foreach (frame.hits[h]) begin
+        if (longint'(frame.hits[h][47:36]) >= stall_a_start - frame_start(2)) held_a++;
+      end
+      arrived_a = hits_between(stall_a_start, stall_a_end);
+      lost_a = frame.lost_count;
+      if (received_frame(3) != null) lost_a += received_frame(3).lost_count;
+      $display("RESULT stall A: %0d hits arrived, %0d sent, %0d lost, trailer %0d after the end",
+               arrived_a, held_a, lost_a, trailer_delay);
+      if (lost_a < arrived_a - BUFFER_HITS - FIFO_HITS - OUTPUT_SLACK) begin
+        fail($sformatf(
+             "stall A: %0d hits arrived, only %0d lost with a %0d-hit buffer",
+             arrived_a,
+             lost_a,
+             BUFFER_HITS
+             ));
+      end
+      // The buffer holds its 512 hits until the release
+      if (held_a < BUFFER_HITS - FIFO_HITS) begin
+        fail($sformatf("stall A: only %0d of its hits sent by a %0d-hit buffer", held_a, BUFFER_HITS
+             ));
+      end
+    end
+
+    // STALL B: FRAME 4 CLOSED AT ITS DEADLINE
+    // A hit that reached the buffer 600 cycles into the stall waited behind
+    // about 130 words of its frame. It can only have been sent in frame 4 if
+    // the frame was held open past its deadline, unless that many words fit
+    // between the buffer and the port.
+    frame = received_frame(4);
+    if (frame != null) begin
+      foreach (frame.hits[h]) begin
+        if (longint'(frame.hits[h][47:36]) > stall_b_start + 600 - frame_start(4)) begin
+          string text = board.describe_word(frame.hits[h]);
+          fail($sformatf("frame 4 sent a hit stalled past its deadline: %s", text));
+          break;
+        end
+      end
+    end
+    arrived_b = hits_between(stall_b_start, stall_b_end);
+    lost_b = 0;
+    for (longint number = 4; number <= 7; number++) begin
+      if (received_frame(number) != null) lost_b += received_frame(number).lost_count;
+    end
+    $display("RESULT stall B: %0d hits arrived, %0d lost", arrived_b, lost_b);
+    if (lost_b < arrived_b - BUFFER_HITS - FIFO_HITS - OUTPUT_SLACK) begin
+      fail($sformatf("stall B: %0d hits arrived, only %0d lost", arrived_b, lost_b));
+    end
+
+    // CATCH-UP: BACK WITHIN 64 CYCLES AFTER THE BACKLOG
+    check_frame_trailers(1, 1, 64);
+    check_frame_trailers(8, 10, 64);
+    finish(10, model.epoch);
+  endtask
+
+  task automatic check_frame_trailers(longint first_frame, longint last_frame, int limit);
+    for (longint number = first_frame; number <= last_frame; number++) begin
+      tw_frame frame = received_frame(number);
+      longint  delay;
+      if (frame == null) begin
+        fail($sformatf("frame %0d not received", number));
+        continue;
+      end
+      delay = trailer_count(frame) - frame_start(number + 1);
+      if (delay > limit)
+        fail($sformatf("frame %0d trailer %0d cycles after its end", number, delay));
+    end
+  endtask
+
 
   // DELAY-LINE MODEL SELF-CHECK
   // Decodes the model's snapshots with a plain segment decoder written from
@@ -717,6 +912,8 @@ module tb_tdc8;
       "reset_traffic": test_reset_traffic();
       "bubbles_drift": test_bubbles_drift();
       "random": test_random();
+      "long_stall": test_long_stall(0);
+      "long_stall_tot": test_long_stall(2);
       "line_model": test_line_model();
       default: $fatal(1, "unknown test %s", name);
     endcase
