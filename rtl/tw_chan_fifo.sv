@@ -26,10 +26,16 @@ module tw_chan_fifo (
   fe_rec_t head_r;
 
   logic pop;
-  logic [OCC_W-1:0] kept;
-  logic [OCC_W-1:0] room;
-  logic [1:0] accept;
+  logic any_write;
+  logic two_writes;
+  logic full;
+  logic one_free;
+  logic one_stored;
+  logic accept_one;
+  logic accept_two;
   logic [1:0] accept_count;
+  logic [1:0] drop_if_held;
+  logic [1:0] drop_if_popped;
   logic [PTR_W-1:0] second_ptr;
   logic [PTR_W-1:0] behind_ptr;
   logic [PTR_W-1:0] rd_ptr_nxt;
@@ -43,32 +49,44 @@ module tw_chan_fifo (
   fe_rec_t head_nxt;
 
   // ADMISSION
-  // The popped slot is free for this cycle's writes.
-  assign pop  = i_pop && head_valid_r;
-  assign kept = occupancy_r - OCC_W'(pop);
-  assign room = OCC_W'(FIFO_DEPTH) - kept;
+  // The pop arrives late from the arbiter, so every decision is prepared for
+  // both outcomes and the pop only selects at the end. A popped slot is free
+  // for this cycle's writes.
+  assign pop = i_pop && head_valid_r;
+  assign any_write = i_wr_valid != '0;
+  assign two_writes = i_wr_valid == 2'b11;
+  assign full = occupancy_r == OCC_W'(FIFO_DEPTH);
+  assign one_free = occupancy_r == OCC_W'(FIFO_DEPTH - 1);
+  assign one_stored = occupancy_r == OCC_W'(1);
 
   always_comb begin
-    accept[0] = i_wr_valid[0] && (room != '0);
-    accept[1] = i_wr_valid[1] && (room > OCC_W'(accept[0]));
-    accept_count = 2'(accept[0]) + 2'(accept[1]);
-    o_drop_count = LOST_INC_W'(2'(i_wr_valid[0]) + 2'(i_wr_valid[1]) - accept_count);
+    accept_one   = any_write && (pop || !full);
+    accept_two   = two_writes && (pop ? !full : !full && !one_free);
+    accept_count = 2'(accept_one) + 2'(accept_two);
+  end
+
+  always_comb begin
+    drop_if_held   = '0;
+    drop_if_popped = '0;
+    if (full) begin
+      drop_if_held   = 2'(i_wr_valid[0]) + 2'(i_wr_valid[1]);
+      drop_if_popped = 2'(two_writes);
+    end else if (one_free) begin
+      drop_if_held = 2'(two_writes);
+    end
+    o_drop_count = LOST_INC_W'(pop ? drop_if_popped : drop_if_held);
   end
 
   // STORAGE WRITE
-  assign second_ptr = wr_ptr_r + PTR_W'(accept[0]);
+  // Only the slot at the write pointer can take record 1 without record 0,
+  // so the data select does not wait for the pop.
+  assign second_ptr = wr_ptr_r + PTR_W'(1);
 
   always_comb begin
     for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
-      entry_load[slot] = 1'b0;
-      entry_nxt[slot]  = i_wr_rec[0];
-      if (accept[0] && wr_ptr_r == PTR_W'(slot)) begin
-        entry_load[slot] = 1'b1;
-      end
-      if (accept[1] && second_ptr == PTR_W'(slot)) begin
-        entry_load[slot] = 1'b1;
-        entry_nxt[slot]  = i_wr_rec[1];
-      end
+      entry_load[slot] = (accept_one && wr_ptr_r == PTR_W'(slot))
+          || (accept_two && second_ptr == PTR_W'(slot));
+      entry_nxt[slot] = (wr_ptr_r == PTR_W'(slot) && i_wr_valid[0]) ? i_wr_rec[0] : i_wr_rec[1];
     end
   end
 
@@ -83,7 +101,7 @@ module tw_chan_fifo (
   // POINTERS
   assign wr_ptr_nxt = wr_ptr_r + PTR_W'(accept_count);
   assign rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
-  assign occupancy_nxt = kept + OCC_W'(accept_count);
+  assign occupancy_nxt = occupancy_r + OCC_W'(accept_count) - OCC_W'(pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,20 +116,21 @@ module tw_chan_fifo (
   end
 
   // HEAD REGISTER
-  // The head mirrors the entry at the read pointer. When nothing stays
+  // The head mirrors the entry at the read pointer. When nothing else is
   // stored, it is loaded straight from the write port, because that entry is
   // only being written in this cycle.
-  assign first_write = accept[0] ? i_wr_rec[0] : i_wr_rec[1];
+  assign first_write = i_wr_valid[0] ? i_wr_rec[0] : i_wr_rec[1];
   assign behind_ptr  = rd_ptr_r + PTR_W'(1);
   assign next_stored = entry_r[behind_ptr];
+  assign head_nxt    = (head_valid_r && !one_stored) ? next_stored : first_write;
 
   always_comb begin
-    if (kept == '0) begin
-      head_load = accept != '0;
-      head_nxt  = first_write;
+    if (!head_valid_r) begin
+      head_load = any_write;
+    end else if (one_stored) begin
+      head_load = pop && any_write;
     end else begin
       head_load = pop;
-      head_nxt  = next_stored;
     end
   end
 
@@ -158,7 +177,7 @@ module tw_chan_fifo (
   ));
 
   a_write_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept == 2'b11 |=> entry_r[$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_two |=> entry_r[$past(
       second_ptr
   )] == $past(
       i_wr_rec[1]
@@ -171,5 +190,9 @@ module tw_chan_fifo (
   a_drop_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_drop_count != '0 |-> occupancy_nxt == OCC_W'(FIFO_DEPTH));
+
+  a_writes_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    2'(o_drop_count) + accept_count == 2'(i_wr_valid[0]) + 2'(i_wr_valid[1]));
 
 endmodule

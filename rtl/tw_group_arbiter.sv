@@ -27,6 +27,7 @@ module tw_group_arbiter #(
 
   localparam int INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int AGE_LIMIT_LOG2 = $clog2(AGE_LIMIT);
+  localparam int EPOCH_W = STAMP_W - AGE_LIMIT_LOG2;  // stamp bits above the age limit
 
   // Oldest-stamp reduction tree, leaves: TOT stamps, heads, output register
   localparam int LEAVES = 2 * CHANNELS + 1;
@@ -37,36 +38,82 @@ module tw_group_arbiter #(
   localparam int LEVEL5 = (LEVEL4 + 1) / 2;
 
   typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [AGE_LIMIT_LOG2-1:0] offset_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
 
   // BUILD CHECKS
   if (LEVEL5 != 1) begin : g_too_many_channels
     $error("tw_group_arbiter: the oldest-stamp tree covers at most 15 channels");
   end
-  if (AGE_LIMIT != 2 ** AGE_LIMIT_LOG2) begin : g_age_limit_not_power
-    $error("tw_group_arbiter: AGE_LIMIT must be a power of two");
+  if (AGE_LIMIT != 2 ** AGE_LIMIT_LOG2 || EPOCH_W < 1) begin : g_age_limit_not_power
+    $error("tw_group_arbiter: AGE_LIMIT must be a power of two below the stamp range");
   end
 
   function automatic stamp_t older(input stamp_t age_a, input stamp_t age_b);
     return (age_a > age_b) ? age_a : age_b;
   endfunction
 
+  // Reference age check for the assertions
+  function automatic logic [CHANNELS-1:0] age_reached(input stamp_t count,
+                                                      input fe_rec_t [CHANNELS-1:0] head);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      age_reached[ch] = stamp_t'(count - head[ch].stamp) >= stamp_t'(AGE_LIMIT);
+    end
+  endfunction
+
+  // LOCAL COUNT
+  // The shared count has a large fan-out, so the arbiter keeps its own copy,
+  // taken one step ahead from the input. The count steps by one every cycle
+  // and is zero in the first cycle after reset.
+  stamp_t  count_nxt;
+  stamp_t  count_r;
+  epoch_t  epoch_before_r;
+  epoch_t  epoch;
+  offset_t offset;
+
+  assign count_nxt = i_count + stamp_t'(1);
+  assign {epoch, offset} = count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r        <= '0;
+      epoch_before_r <= '1;
+    end else begin
+      count_r        <= count_nxt;
+      epoch_before_r <= count_nxt[STAMP_W-1-:EPOCH_W] - epoch_t'(1);
+    end
+  end
+
   // AGE CHECK
-  stamp_t [CHANNELS-1:0] head_age;
-  logic   [CHANNELS-1:0] aged;
-  logic   [CHANNELS-1:0] request;
+  // A head is young when it lies in the same epoch as the count at an offset
+  // not above the count's, or in the epoch before at a larger offset. That is
+  // one short magnitude compare instead of a full subtraction.
+  logic [CHANNELS-1:0] aged;
+  logic [CHANNELS-1:0] request;
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      head_age[ch] = i_count - i_head[ch].stamp;
-      aged[ch] = i_head_valid[ch] && (head_age[ch][STAMP_W-1:AGE_LIMIT_LOG2] != '0);
+      epoch_t  head_epoch;
+      offset_t head_offset;
+      logic    offset_reached;
+      {head_epoch, head_offset} = i_head[ch].stamp;
+      offset_reached = head_offset <= offset;
+      aged[ch] = i_head_valid[ch]
+          && !((head_epoch == epoch && offset_reached)
+          || (head_epoch == epoch_before_r && !offset_reached));
       request[ch] = i_head_valid[ch] && !aged[ch];
     end
   end
 
   // ROUND ROBIN
   // Channels after the last grant take priority, then the rest from index 0.
+  // Both searches run side by side, and the output register's readiness
+  // gates the winner last.
   logic [CHANNELS-1:0] priority_mask_r;
   logic [CHANNELS-1:0] masked_request;
+  logic [CHANNELS-1:0] masked_first;
+  logic [CHANNELS-1:0] request_first;
+  logic [CHANNELS-1:0] winner;
   logic [CHANNELS-1:0] grant;
   logic [CHANNELS-1:0] priority_mask_nxt;
   logic [INDEX_W-1:0] grant_index;
@@ -77,23 +124,32 @@ module tw_group_arbiter #(
   assign masked_request = request & priority_mask_r;
 
   always_comb begin
-    logic [CHANNELS-1:0] pick_from;
-    logic found;
-    pick_from = (masked_request != '0) ? masked_request : request;
-    grant = '0;
-    grant_index = '0;
-    found = 1'b0;
+    logic masked_seen;
+    logic request_seen;
+    masked_seen  = 1'b0;
+    request_seen = 1'b0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      if (pick_from[ch] && !found) begin
-        grant[ch] = out_free;
-        grant_index = INDEX_W'(ch);
-        found = 1'b1;
-      end
+      masked_first[ch]  = masked_request[ch] && !masked_seen;
+      request_first[ch] = request[ch] && !request_seen;
+      masked_seen |= masked_request[ch];
+      request_seen |= request[ch];
     end
-    grant_any = found && out_free;
-    priority_mask_nxt = '0;
+    winner = masked_seen ? masked_first : request_first;
+    grant = winner & {CHANNELS{out_free}};
+    grant_any = request_seen && out_free;
+  end
+
+  // Mask and index of the winner
+  always_comb begin
+    logic below;
+    below = 1'b0;
+    grant_index = '0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      priority_mask_nxt[ch] = INDEX_W'(ch) > grant_index;
+      priority_mask_nxt[ch] = below;
+      below |= winner[ch];
+      if (winner[ch]) begin
+        grant_index = INDEX_W'(ch);
+      end
     end
   end
 
@@ -117,7 +173,7 @@ module tw_group_arbiter #(
     rec_nxt.channel = CHAN_W'(FIRST_CHANNEL) + CHAN_W'(grant_index);
     rec_nxt.rec = '0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      rec_nxt.rec |= i_head[ch] & {$bits(fe_rec_t) {grant[ch]}};
+      rec_nxt.rec |= i_head[ch] & {$bits(fe_rec_t) {winner[ch]}};
     end
   end
 
@@ -139,8 +195,8 @@ module tw_group_arbiter #(
   assign o_rec = rec_r;
 
   // OLDEST PENDING STAMP
-  // The tree reduces ages, and the last stage turns the winner back into a
-  // stamp against the count its ages were taken from. The result is a few
+  // The tree reduces ages taken against one count, which travels beside them
+  // and turns the winner back into a stamp at the end. The result is a few
   // cycles old, which only makes it earlier than necessary.
   stamp_t [LEAVES-1:0] leaf_age;
   stamp_t [LEVEL1-1:0] level1_age;
@@ -152,14 +208,15 @@ module tw_group_arbiter #(
   stamp_t count_level1_r;
   stamp_t count_level3_r;
   stamp_t count_oldest_r;
+  stamp_t floor_stamp_r;
   stamp_t oldest_stamp_r;
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      leaf_age[ch] = i_tot_open[ch] ? stamp_t'(i_count - i_tot_stamp[ch]) : '0;
-      leaf_age[CHANNELS+ch] = i_head_valid[ch] ? head_age[ch] : '0;
+      leaf_age[ch] = i_tot_open[ch] ? stamp_t'(count_r - i_tot_stamp[ch]) : '0;
+      leaf_age[CHANNELS+ch] = i_head_valid[ch] ? stamp_t'(count_r - i_head[ch].stamp) : '0;
     end
-    leaf_age[LEAVES-1] = rec_valid_r ? stamp_t'(i_count - rec_r.rec.stamp) : '0;
+    leaf_age[LEAVES-1] = rec_valid_r ? stamp_t'(count_r - rec_r.rec.stamp) : '0;
   end
 
   always_comb begin
@@ -190,7 +247,6 @@ module tw_group_arbiter #(
     end
   end
 
-  // Two more levels and the front-end floor, which is a constant age
   always_comb begin
     stamp_t [LEVEL4-1:0] level4_age;
     stamp_t [LEVEL5-1:0] level5_age;
@@ -208,34 +264,42 @@ module tw_group_arbiter #(
         level5_age[node] = level4_age[2*node];
       end
     end
-    oldest_age = older(level5_age[0], stamp_t'(FE_LATENCY));
+    oldest_age = level5_age[0];
   end
 
-  // Reset leaves the output FE_LATENCY behind a count of zero, which is
-  // where the coarse timer starts.
+  // The front-end floor is a constant age, so its stamp is prepared a stage
+  // early and the last stage only picks between two stamps. Reset leaves the
+  // output FE_LATENCY behind a count of zero, which is where the coarse timer
+  // starts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       level1_age_r   <= '0;
       count_level1_r <= '0;
       level3_age_r   <= '0;
       count_level3_r <= '0;
-      oldest_age_r   <= stamp_t'(FE_LATENCY);
+      oldest_age_r   <= '0;
       count_oldest_r <= '0;
+      floor_stamp_r  <= stamp_t'(-FE_LATENCY);
       oldest_stamp_r <= stamp_t'(-FE_LATENCY);
     end else begin
-      level1_age_r   <= level1_age;
-      count_level1_r <= i_count;
-      level3_age_r   <= level3_age;
+      level1_age_r <= level1_age;
+      count_level1_r <= count_r;
+      level3_age_r <= level3_age;
       count_level3_r <= count_level1_r;
-      oldest_age_r   <= oldest_age;
+      oldest_age_r <= oldest_age;
       count_oldest_r <= count_level3_r;
-      oldest_stamp_r <= count_oldest_r - oldest_age_r;
+      floor_stamp_r <= count_level3_r - stamp_t'(FE_LATENCY);
+      oldest_stamp_r <= (oldest_age_r > stamp_t'(FE_LATENCY))
+          ? stamp_t'(count_oldest_r - oldest_age_r) : floor_stamp_r;
     end
   end
 
   assign o_oldest_stamp = oldest_stamp_r;
 
   // ASSERTIONS
+  a_count_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == i_count);
+
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
 
@@ -245,6 +309,11 @@ module tw_group_arbiter #(
   a_no_grant_of_aged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & aged) == '0);
 
+  a_aged_by_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aged == (i_head_valid & age_reached(
+      i_count, i_head
+  )));
+
   a_rec_held_until_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
@@ -253,6 +322,9 @@ module tw_group_arbiter #(
 
   a_grant_only_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> out_free);
+
+  a_grant_when_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (request != '0) && out_free |-> grant_any);
 
   a_oldest_behind_front_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
