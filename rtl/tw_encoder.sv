@@ -307,14 +307,14 @@ module tw_encoder #(
     logic [1:0][CODE_W-2:0] pos_high;
     logic more;
     logic err;
-  } select_t;
+  } enc_shared_t;
 
   logic [NUM_SEGS:0] seen_one;  // at least one event below the segment
   logic [NUM_SEGS:0] seen_two;  // at least two events below the segment
   logic [NUM_SEGS-1:0] first_hot;
   logic [NUM_SEGS-1:0] second_hot;
   logic [NUM_SEGS-1:0][CODE_W-2:0] candidate_high;
-  select_t select_nxt;
+  enc_shared_t enc_nxt;
   logic [1:0] position_low_nxt;
 
   assign seen_one[0] = 1'b0;
@@ -329,38 +329,38 @@ module tw_encoder #(
   end
 
   always_comb begin
-    select_nxt = '0;
-    select_nxt.level = level_r;
-    select_nxt.found = {seen_two[NUM_SEGS], seen_one[NUM_SEGS]};
-    select_nxt.more = |(event_r & seen_two[NUM_SEGS-1:0]);
-    select_nxt.err = err_r;
+    enc_nxt = '0;
+    enc_nxt.level = level_r;
+    enc_nxt.found = {seen_two[NUM_SEGS], seen_one[NUM_SEGS]};
+    enc_nxt.more = |(event_r & seen_two[NUM_SEGS-1:0]);
+    enc_nxt.err = err_r;
     for (int s = 0; s < NUM_SEGS; s++) begin
-      if (first_hot[s]) select_nxt.pos_high[0] = select_nxt.pos_high[0] | candidate_high[s];
-      if (second_hot[s]) select_nxt.pos_high[1] = select_nxt.pos_high[1] | candidate_high[s];
-      select_nxt.rise[0] = select_nxt.rise[0] | (rise_r[s] & first_hot[s]);
-      select_nxt.rise[1] = select_nxt.rise[1] | (rise_r[s] & second_hot[s]);
+      enc_nxt.pos_high[0] |= candidate_high[s] & {(CODE_W - 1) {first_hot[s]}};
+      enc_nxt.pos_high[1] |= candidate_high[s] & {(CODE_W - 1) {second_hot[s]}};
+      enc_nxt.rise[0] = enc_nxt.rise[0] | (rise_r[s] & first_hot[s]);
+      enc_nxt.rise[1] = enc_nxt.rise[1] | (rise_r[s] & second_hot[s]);
     end
   end
 
   assign position_low_nxt[0] = |(offset_low_r & first_hot);
   assign position_low_nxt[1] = |(offset_low_r & second_hot);
 
-  logic load_select;
-  logic load_select_odd;
-  select_t select_r;
+  logic load_enc;
+  logic load_enc_odd;
+  enc_shared_t enc_r;
   logic [1:0] position_low_r;
 
-  assign load_select = events_new_r;
-  assign load_select_odd = events_new_r && (cfg_r2.res == RES_FULL);
+  assign load_enc = events_new_r;
+  assign load_enc_odd = events_new_r && (cfg_r2.res == RES_FULL);
 
   always_ff @(posedge i_clk) begin
-    if (load_select) begin
-      select_r <= select_nxt;
+    if (load_enc) begin
+      enc_r <= enc_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_select_odd) begin
+    if (load_enc_odd) begin
       position_low_r <= position_low_nxt;
     end
   end
@@ -376,12 +376,12 @@ module tw_encoder #(
 
   always_comb begin
     enc = '0;
-    enc.level = select_r.level;
-    enc.found = select_r.found;
-    enc.rise = select_r.rise;
-    enc.more = select_r.more;
-    enc.err = select_r.err;
-    for (int i = 0; i < 2; i++) enc.pos[i] = {select_r.pos_high[i], position_low[i]};
+    enc.level = enc_r.level;
+    enc.found = enc_r.found;
+    enc.rise = enc_r.rise;
+    enc.more = enc_r.more;
+    enc.err = enc_r.err;
+    for (int i = 0; i < 2; i++) enc.pos[i] = {enc_r.pos_high[i], position_low[i]};
   end
 
   assign o_enc = cfg_r3.enable ? enc : '0;
@@ -446,13 +446,13 @@ module tw_encoder #(
   ));
 
   a_output_held :
-  assert property (!cfg_r2.enable |=> $stable(select_r));
+  assert property (!cfg_r2.enable |=> $stable(enc_r));
 
   a_events_load_enabled :
   assert property (load_events |-> cfg_r1.enable);
 
   a_select_load_enabled :
-  assert property (load_select |-> cfg_r2.enable);
+  assert property (load_enc |-> cfg_r2.enable);
 
   // Odd taps carry no information in half resolution, so only the even taps
   // have to hold for the pipeline to stay quiet.
@@ -471,6 +471,6 @@ module tw_encoder #(
       even_taps_all
   ) && (i_cfg.res == RES_HALF || $stable(
       odd_taps_all
-  ))) [* 3] |-> !load_even && !load_odd && !load_events && !load_select);
+  ))) [* 3] |-> !load_even && !load_odd && !load_events && !load_enc);
 
 endmodule
