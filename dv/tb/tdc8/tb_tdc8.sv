@@ -662,7 +662,9 @@ module tb_tdc8;
   // cycle, so a stalled stream fills the 512-entry buffer in about 2,300
   // cycles. Stall A (frame 2 + 200 to frame 3 + 50, 3,946 cycles) brings
   // about 880 hits, and stall B (frame 4 + 1,000 to frame 7 + 300, 3.1
-  // frames) about 2,800. After frame 7 the rate drops to 4 MHz.
+  // frames) about 2,800. +EXTRA_FRAMES=N moves the end of stall B and
+  // everything after it N frames later, and N = 6 holds the stream for 2.3
+  // times the 2^14-cycle age limit. After stall B the rate drops to 4 MHz.
   //
   // Stall A shows that the buffer filled. It ends before the deadline of
   // frame 2, and frame 2's trailer must be accepted before that deadline, so
@@ -680,7 +682,9 @@ module tb_tdc8;
     longint stall_a_start = frame_start(2) + 200;
     longint stall_a_end = frame_start(3) + 50;
     longint stall_b_start = frame_start(4) + 1000;
-    longint stall_b_end = frame_start(7) + 300;
+    longint stall_b_end;
+    longint extra = 0;
+    longint last_frame;
     int interval = (edge_mode == 2) ? 16 : 8;
     int arrived_a;
     int lost_a;
@@ -689,11 +693,18 @@ module tb_tdc8;
     int held_a;
     tw_frame frame;
 
+    void'($value$plusargs("EXTRA_FRAMES=%d", extra));
+    stall_b_end = frame_start(7 + extra) + 300;
+    last_frame = 10 + extra;
     board.expect_no_loss = 1'b1;
     configure(8'hFF, edge_mode, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.poisson(channel, frame_start(1) + 50, frame_start(7), 16.0, 1000.0, 5000.0));
-      void'(gen.poisson(channel, frame_start(7), frame_start(10) - 50, 4.0, 1000.0, 5000.0));
+      void'(gen.poisson(
+          channel, frame_start(1) + 50, frame_start(7 + extra), 16.0, 1000.0, 5000.0
+      ));
+      void'(gen.poisson(
+          channel, frame_start(7 + extra), frame_start(last_frame) - 50, 4.0, 1000.0, 5000.0
+      ));
     end
 
     wait_count(stall_a_start);
@@ -704,7 +715,7 @@ module tb_tdc8;
     // Hits of the stalls may be lost. A hit still on its way to the merger
     // when stall B began is lost with frame 4 at its deadline, and one that
     // arrives just after a release may still find the buffer full.
-    wait_frame_received(10);
+    wait_frame_received(last_frame);
     stream.poll();
     foreach (model.hits[i]) begin
       tw_exp_hit hit = model.hits[i];
@@ -717,7 +728,7 @@ module tb_tdc8;
 
     // NO FIFO CAN OVERFLOW AT THIS RATE
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      int worst = fifo_worst(channel, interval, frame_start(1), frame_start(10));
+      int worst = fifo_worst(channel, interval, frame_start(1), frame_start(last_frame));
       if (worst >= 8) begin
         fail($sformatf("channel %0d: generated hits could fill its FIFO (%0d)", channel, worst));
       end
@@ -774,7 +785,7 @@ module tb_tdc8;
     end
     arrived_b = hits_between(stall_b_start, stall_b_end);
     lost_b = 0;
-    for (longint number = 4; number <= 7; number++) begin
+    for (longint number = 4; number <= 7 + extra; number++) begin
       if (received_frame(number) != null) lost_b += received_frame(number).lost_count;
     end
     $display("RESULT stall B: %0d hits arrived, %0d lost", arrived_b, lost_b);
@@ -784,8 +795,8 @@ module tb_tdc8;
 
     // CATCH-UP: BACK WITHIN 64 CYCLES AFTER THE BACKLOG
     check_frame_trailers(1, 1, 64);
-    check_frame_trailers(8, 10, 64);
-    finish(10, model.epoch);
+    check_frame_trailers(8 + extra, last_frame, 64);
+    finish(last_frame, model.epoch);
   endtask
 
   task automatic check_frame_trailers(longint first_frame, longint last_frame, int limit);
