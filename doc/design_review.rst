@@ -178,5 +178,6 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - In triggerless mode a full buffer drops the arbiter's record and
        counts it lost instead of stalling, so the frame passes and the
        buffer frees.
-     - Not yet shown by a test: the tdc8 backpressure stall of several
-       frames does not fill a buffer
+     - tdc8 long_stall, long_stall_tot and very_long_stall (the buffer
+       fills, every hit is sent once or counted, frames leave within 64
+       cycles again after the release)

@@ -117,7 +117,9 @@ clock is not yet met with margin.
 - In triggerless mode a full group buffer drops and counts the arbiter's
   records instead of stalling, which only happens after the stream has been
   stalled for thousands of cycles. Triggered mode will have to stall
-  instead.
+  instead, and the choice must then follow each record's own readout mode,
+  not the live register, or a mode change with a full buffer hangs the
+  group again.
 - A group buffer scan that lags more than four frames behind the count
   starts at the buffer head, which loses nothing but keeps the buffer full
   longer.
