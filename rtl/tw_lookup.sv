@@ -35,6 +35,7 @@ module tw_lookup
 
   // REQUEST SLOT
   logic tot_pending;
+  logic rec_ready_core;
   logic accept;
   logic entry_valid;
   slot_t entry;
@@ -67,8 +68,12 @@ module tw_lookup
   // A TOT record holds the request slot for its trailing read, so the next
   // record waits one cycle.
   assign tot_pending = req_valid_r && !req_r.second && (req_r.rec.rec.edge_type == EDGE_TOT);
-  assign o_rec_ready = i_rst_n && i_buf_ready && !tot_pending;
-  assign accept = i_rec_valid && o_rec_ready;
+  // The port is masked during reset, but the internal accept is not: every
+  // register it feeds is reset anyway, and the reset input stays off the
+  // path into the oldest-stamp compare.
+  assign rec_ready_core = i_buf_ready && !tot_pending;
+  assign o_rec_ready = i_rst_n && rec_ready_core;
+  assign accept = i_rec_valid && rec_ready_core;
 
   always_comb begin
     entry = req_r;
