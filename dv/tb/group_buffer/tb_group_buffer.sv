@@ -23,6 +23,9 @@ module tb_group_buffer;
   int mark_bound = 0;  // latest marker, in cycles after the frame end, 0 for none
   int expect_full = 0;
   int min_hits = 1;
+  int quiet = 0;  // cycles without hits at the start of the run
+  int reset_cycle = 0;  // one more reset at this cycle, 0 for none
+  int lossless = 0;  // fail on any hit that ages out
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -298,6 +301,9 @@ module tb_group_buffer;
     void'($value$plusargs("mark_bound=%d", mark_bound));
     void'($value$plusargs("expect_full=%d", expect_full));
     void'($value$plusargs("min_hits=%d", min_hits));
+    void'($value$plusargs("quiet=%d", quiet));
+    void'($value$plusargs("reset_cycle=%d", reset_cycle));
+    void'($value$plusargs("lossless=%d", lossless));
     if (lookup_latency < 1 || lookup_latency > LOOKUP_SLOTS || oldest_lag >= HISTORY) begin
       $fatal(1, "bad settings: lat %0d lag %0d", lookup_latency, oldest_lag);
     end
@@ -311,6 +317,10 @@ module tb_group_buffer;
     end
     for (int i = 1; i <= resets; i++) begin
       reset_at.push_back(longint'(cycles) * i / (resets + 1) + $urandom_range(FRAME_CYCLES));
+    end
+    if (reset_cycle != 0) begin
+      reset_at.push_back(longint'(reset_cycle));
+      reset_at.sort();
     end
 
     // Reset from an unknown state
@@ -329,7 +339,7 @@ module tb_group_buffer;
     // Traffic, resets and drain
     drain_start = -1;
     forever begin
-      traffic = (total < cycles);
+      traffic = (total < cycles) && (total >= longint'(quiet));
 
       if (reset_at.size() != 0 && total >= reset_at[0]) begin
         void'(reset_at.pop_front());
@@ -365,7 +375,7 @@ module tb_group_buffer;
         model_present(hit, 0);
       end
 
-      if (!traffic && drain_start < 0) begin
+      if (total >= longint'(cycles) && drain_start < 0) begin
         drain_start = now;
         drain_frame = (now + 2 * TOT_MAX_LIMIT + 64) / FRAME_CYCLES + 1;
       end
@@ -385,6 +395,10 @@ module tb_group_buffer;
         $error("frame %0d ended the run with %0d hits unsent", f, frame_hits[f]);
         errors++;
       end
+    end
+    if (lossless != 0 && age_drops != 0) begin
+      $error("%0d hits aged out in a lossless run", age_drops);
+      errors++;
     end
     if (expect_full != 0 && ready_low_cycles == 0) begin
       $error("the buffer never filled");
