@@ -37,7 +37,14 @@ module tw_formatter #(
   logic [CNT_W-1:0] hit_count_r;
   logic [31:0] crc_nxt;
 
-  assign crc_nxt = crc32_word(in_header ? CRC_INIT : crc_r, i_word);
+  // The CRC step is linear, so the word's term and the state's term are
+  // built apart and only their sum waits for the tag decode.
+  logic [31:0] crc_data_term;
+  logic [31:0] crc_state_term;
+
+  assign crc_data_term = crc32_word(32'h0, i_word);
+  assign crc_state_term = in_header ? crc32_word(CRC_INIT, 64'h0) : crc32_word(crc_r, 64'h0);
+  assign crc_nxt = crc_state_term ^ crc_data_term;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) crc_r <= CRC_INIT;
