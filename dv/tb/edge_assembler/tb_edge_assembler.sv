@@ -148,6 +148,7 @@ module tb_edge_assembler;
   int                    err_pulses_seen;
   int                    lost_expected;  // records the model finds no port for
   int                    lost_seen;
+  int                    crowded_seen;  // snapshots with more than two new edges
 
   // TRAFFIC CONTROL
   int                    err_rate;  // one encoder error per this many snapshots, 0 for none
@@ -267,6 +268,7 @@ module tb_edge_assembler;
     foreach (vis_index[k]) edges[vis_index[k]].seen = 1'b1;
     if (new_index.size() > 2) begin
       snap_err = 1'b1;
+      crowded_seen++;
       while (new_index.size() > 2) begin
         void'(new_index.pop_front());
         void'(new_pos.pop_front());
@@ -798,6 +800,49 @@ module tb_edge_assembler;
     random_traffic = 1'b0;
   endtask
 
+  // MORE THAN TWO NEW EDGES
+  // Each crowd lands in one snapshot after a quiet stretch, so that the
+  // previous snapshot has no new edge. A crowd right behind an edge is left
+  // out. The image of that edge can hide behind the single "more" flag, and
+  // two new edges then explain the snapshot as well as four.
+  localparam int CROWD_SEP_TAPS = 36;
+
+  int crowds_placed;
+
+  task automatic add_crowd(longint b, int count);
+    int taps[$];
+    int gap;
+    gap = (p0_ideal - 24) / count;
+    if (gap <= CROWD_SEP_TAPS) $fatal(1, "no room for %0d edges in %0d taps", count, p0_ideal);
+    for (int k = 0; k < count; k++) begin
+      taps.push_front(4 + k * gap + int'($urandom % (gap - CROWD_SEP_TAPS)));
+    end
+    foreach (taps[k]) add_edge_at_tap(b, taps[k], 1'b0);
+    crowds_placed++;
+  endtask
+
+  task automatic crowded(int rounds);
+    for (int k = 0; k < rounds; k++) begin
+      cfg_now.edge_mode = edge_mode_e'(k % 3);
+      idle(6);
+
+      // Level unchanged: four or six new edges
+      add_crowd(next_snap() + 1, 4 + 2 * ($urandom % 2));
+      idle(6);
+
+      // Level changed: three or five new edges
+      add_crowd(next_snap() + 1, 3 + 2 * ($urandom % 2));
+      idle(6);
+
+      // First snapshot after enable
+      cfg_now.enable = 1'b0;
+      idle(4);
+      cfg_now.enable = 1'b1;
+      add_crowd(next_snap(), 3 + ($urandom % 2));
+      idle(6);
+    end
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_run(int cycles, bit mixed);
     random_traffic = 1'b1;
@@ -842,6 +887,8 @@ module tb_edge_assembler;
     err_pulses_seen = 0;
     lost_expected = 0;
     lost_seen = 0;
+    crowded_seen = 0;
+    crowds_placed = 0;
     abs_cycle = 0;
     reset_cycle = 0;
     count_expect = 0;
@@ -878,6 +925,8 @@ module tb_edge_assembler;
     idle(12);
     if (test_name == "directed") begin
       directed();
+    end else if (test_name == "crowded") begin
+      crowded(cycles / 100);
     end else begin
       random_run(cycles, $test$plusargs("mixed"));
     end
@@ -901,6 +950,11 @@ module tb_edge_assembler;
     end
     if (test_name == "directed" && lost_expected == 0) begin
       $error("the mode change from TOT to LEAD_TRAIL lost no record");
+      errors++;
+    end
+    if (test_name == "crowded" && (crowds_placed == 0 || crowded_seen != crowds_placed)) begin
+      $error("%0d snapshots with more than two new edges, %0d crowds placed", crowded_seen,
+             crowds_placed);
       errors++;
     end
     if (records_seen < 20) begin
