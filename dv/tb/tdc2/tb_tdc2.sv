@@ -1,0 +1,448 @@
+// Top-level testbench of the two-channel, 16-tap build, one test a run selected by +TEST.
+module tb_tdc2;
+
+  import tw_env_pkg::*;
+
+  localparam int NUM_CHANNELS = 2;
+  localparam int NUM_TAPS = 16;
+  localparam longint FRAME = 4096;
+  localparam int TRAILER_LIMIT = 64;  // cycles from a frame's end to its trailer, stream ready
+  localparam int SPAN_MIN = 193;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] PARAMS = 12'h004;
+  localparam logic [11:0] CH_EN_LO = 12'h010;
+  localparam logic [11:0] MODE = 12'h018;
+  localparam logic [11:0] TDL_SPAN = 12'h020;
+  localparam logic [11:0] APPLY = 12'h024;
+  localparam logic [11:0] CAL_CTRL = 12'h038;
+  localparam logic [11:0] ENC_ERR = 12'h064;
+  localparam logic [11:0] STAT_LOST = 12'h100;
+
+  localparam int EDGES_LEAD = 0;
+  localparam int EDGES_LEAD_TRAIL = 1;
+  localparam int CAL_BYPASS = 2;
+
+  localparam logic [1:0] TAG_HIT = 2'b10;
+  localparam logic [1:0] EDGE_LEAD = 2'd0;
+  localparam logic [1:0] EDGE_TRAIL = 2'd1;
+
+  // CLOCK, RESET AND TIME BASE
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint count;
+  longint cycles_run;
+  longint max_cycles = 60000;
+
+  always #870 clk = !clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) count <= 0;
+    else count <= count + 1;
+    cycles_run <= cycles_run + 1;
+    if (cycles_run > max_cycles) $fatal(1, "watchdog: %0d cycles", cycles_run);
+  end
+
+  // BLOCK UNDER TEST
+  tw_apb_if apb (.clk(clk));
+  tw_axis_if axis (.clk(clk));
+
+  logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot = '0;
+  logic [NUM_CHANNELS-1:0] tdl_activity = '0;
+  logic [NUM_CHANNELS-1:0] tdl_enable;
+  logic tdl_half_res;
+  logic irq;
+
+  tw_tdc #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS(NUM_TAPS)
+  ) dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_test_mode(1'b0),
+      .i_psel(apb.psel),
+      .i_penable(apb.penable),
+      .i_pwrite(apb.pwrite),
+      .i_paddr(apb.paddr),
+      .i_pwdata(apb.pwdata),
+      .i_pstrb(apb.pstrb),
+      .i_pprot(apb.pprot),
+      .o_prdata(apb.prdata),
+      .o_pready(apb.pready),
+      .o_pslverr(apb.pslverr),
+      .i_tdl_snapshot(tdl_snapshot),
+      .i_tdl_activity(tdl_activity),
+      .o_tdl_enable(tdl_enable),
+      .o_tdl_half_res(tdl_half_res),
+      .i_trigger(1'b0),
+      .o_axis_tdata(axis.tdata),
+      .o_axis_tvalid(axis.tvalid),
+      .o_axis_tlast(axis.tlast),
+      .i_axis_tready(axis.tready),
+      .o_irq(irq)
+  );
+
+  // ENVIRONMENT
+  tw_apb_bfm bfm;
+  tw_axis_sink sink;
+  tw_stream_checker stream;
+  int errors;
+  string test_name;
+  longint sink_offset;  // sink cycle minus count
+  bit check_trailer_time;
+  bit expect_no_loss;
+
+  function void fail(string text);
+    errors++;
+    $error("TB %s", text);
+  endfunction
+
+  // STIMULUS AND EXPECTED HITS
+  // The line spans at least 193 taps a period, so a 16-tap line only shows
+  // edges that reach it in the last few taps' time of their cycle, and never
+  // shows an image. Every edge is driven with a code from 1 to 15, one edge a
+  // channel a cycle at most.
+  int code_of[NUM_CHANNELS][longint];  // edge cycle e to raw code
+  int edges_of_frame[longint];  // edge mode active in a frame
+  logic [63:0] expected[longint][$];  // hit words by frame
+  int expected_of[NUM_CHANNELS];
+  int missing_of[NUM_CHANNELS];
+  int matched;
+
+  function automatic bit add_edge(int channel, longint cycle, int code);
+    if (code_of[channel].exists(cycle)) return 1'b0;
+    code_of[channel][cycle] = code;
+    return 1'b1;
+  endfunction
+
+  function automatic int edge_mode_at(longint cycle);
+    longint frame = cycle / FRAME;
+    return edges_of_frame.exists(frame) ? edges_of_frame[frame] : EDGES_LEAD;
+  endfunction
+
+  // Each edge in time order toggles the line, so the first is rising. A hit
+  // is RAW with fine = code, coarse = e mod 4096, and goes to frame e / 4096.
+  function automatic void build_expected();
+    expected.delete();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      bit level = 1'b0;
+      int codes[longint] = code_of[channel];
+      expected_of[channel] = 0;
+      foreach (codes[cycle]) begin
+        logic [63:0] word;
+        bit rise = !level;
+        level = !level;
+        if (!rise && edge_mode_at(cycle) == EDGES_LEAD) continue;
+        word = '0;
+        word[63:62] = TAG_HIT;
+        word[61:56] = 6'(channel);
+        word[55:54] = rise ? EDGE_LEAD : EDGE_TRAIL;
+        word[53] = 1'b1;
+        word[47:36] = 12'(cycle % FRAME);
+        word[35:24] = 12'(codes[cycle]);
+        expected[cycle/FRAME].push_back(word);
+        expected_of[channel]++;
+      end
+    end
+  endfunction
+
+  // DELAY-LINE DRIVER
+  // The snapshot on the port while the count is n shows cycle n - 3, and its
+  // activity flag is on the port one cycle earlier.
+  bit line_level[NUM_CHANNELS];
+
+  function automatic logic [NUM_TAPS-1:0] snapshot_for(int channel, longint cycle);
+    logic [NUM_TAPS-1:0] taps = {NUM_TAPS{line_level[channel]}};
+    if (code_of[channel].exists(cycle)) begin
+      for (int tap = 0; tap < code_of[channel][cycle]; tap++) taps[tap] = !line_level[channel];
+      line_level[channel] = !line_level[channel];
+    end
+    return taps;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (rst_n) begin
+        tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = snapshot_for(channel, count - 3);
+        tdl_activity[channel] = code_of[channel].exists(count - 2);
+      end else begin
+        tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = '0;
+        tdl_activity[channel] = 1'b0;
+        line_level[channel] = 1'b0;
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
+    logic slverr;
+    bfm.write(addr, data, slverr);
+    if (slverr !== 1'b0) fail($sformatf("write 0x%03h: PSLVERR", addr));
+  endtask
+
+  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    bfm.read(addr, data, slverr);
+    if (slverr !== 1'b0) fail($sformatf("read 0x%03h: PSLVERR", addr));
+  endtask
+
+  task automatic wait_count(longint target);
+    while (count < target) @(negedge clk);
+  endtask
+
+  function automatic longint frame_start(longint frame);
+    return frame * FRAME;
+  endfunction
+
+  // Writes the edge mode and APPLY well inside a frame, so it acts from the next
+  task automatic set_edges(int edge_mode);
+    longint frame = count / FRAME;
+    if (count % FRAME > FRAME - 200) fail("set_edges too close to a boundary");
+    write_reg(MODE, {26'd0, 2'(edge_mode), 4'd0});
+    write_reg(APPLY, 32'd1);
+    for (longint later = frame + 1; later < frame + 64; later++) edges_of_frame[later] = edge_mode;
+  endtask
+
+  task automatic start_block();
+    logic [31:0] value;
+    repeat (5) @(negedge clk);
+    sink.active = 1'b1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    sink_offset = longint'(sink.cycle) - count;
+
+    // BUILD AND SPAN
+    read_reg(PARAMS, value);
+    if (value[7:0] != 8'(NUM_CHANNELS) || value[17:8] != 10'(NUM_TAPS)) begin
+      fail($sformatf("PARAMS reads %08h", value));
+    end
+    write_reg(TDL_SPAN, 32'(NUM_TAPS));
+    read_reg(TDL_SPAN, value);
+    if (value != 32'(SPAN_MIN)) fail($sformatf("TDL_SPAN 16 reads back %0d", value));
+
+    // CHANNELS, RAW CODES
+    write_reg(CAL_CTRL, {19'd0, 5'd12, 6'd0, 2'(CAL_BYPASS)});
+    write_reg(CH_EN_LO, 32'h3);
+  endtask
+
+  // FINAL CHECKS
+  task automatic wait_frame_received(longint frame);
+    forever begin
+      @(negedge clk);
+      stream.poll();
+      if (stream.frames.size() > 0 && longint'(stream.frames[$].number) >= frame) break;
+    end
+  endtask
+
+  function automatic string describe(logic [63:0] word);
+    return $sformatf(
+        "ch %0d edge %0d flags %b coarse %0d fine %0d width %0d",
+        word[61:56],
+        word[55:54],
+        word[53:51],
+        word[47:36],
+        word[35:24],
+        word[23:0]
+    );
+  endfunction
+
+  task automatic check_frames(longint last_frame);
+    int lost_in_trailers = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) missing_of[channel] = 0;
+    matched = 0;
+    if (stream.frames.size() < last_frame + 1) fail("frames missing from the stream");
+    foreach (stream.frames[i]) begin
+      tw_frame frame = stream.frames[i];
+      longint number = longint'(frame.number);
+      logic [63:0] pending[$];
+      longint last_coarse[NUM_CHANNELS][2];
+      if (frame.is_event) fail($sformatf("event %0d in triggerless mode", number));
+      if (number > last_frame) continue;
+      if (expected.exists(number)) pending = expected[number];
+      lost_in_trailers += frame.lost_count;
+      if (check_trailer_time) begin
+        longint delay = longint'(frame.trailer_cycle) - sink_offset - frame_start(number + 1);
+        if (delay > TRAILER_LIMIT) begin
+          fail($sformatf("frame %0d trailer %0d cycles after its end", number, delay));
+        end
+      end
+
+      // EVERY WORD EXPECTED ONCE, IN TIME ORDER PER CHANNEL AND EDGE
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        last_coarse[channel][0] = -1;
+        last_coarse[channel][1] = -1;
+      end
+      foreach (frame.hits[h]) begin
+        logic [63:0] word = frame.hits[h];
+        int found[$] = pending.find_first_index(item) with (item == word);
+        int channel = int'(word[61:56]);
+        if (found.size() == 0) begin
+          fail($sformatf("frame %0d: unexpected hit %s", number, describe(word)));
+          continue;
+        end
+        pending.delete(found[0]);
+        matched++;
+        if (channel < NUM_CHANNELS && word[55:54] < 2) begin
+          if (longint'(word[47:36]) <= last_coarse[channel][word[54]]) begin
+            fail($sformatf("frame %0d: %s out of time order", number, describe(word)));
+          end
+          last_coarse[channel][word[54]] = longint'(word[47:36]);
+        end
+      end
+      foreach (pending[p]) begin
+        missing_of[int'(pending[p][61:56])]++;
+        if (expect_no_loss) begin
+          fail($sformatf("frame %0d: hit not received, %s", number, describe(pending[p])));
+        end
+      end
+    end
+    if (lost_in_trailers != missing_of[0] + missing_of[1]) begin
+      fail($sformatf(
+           "trailers count %0d lost hits, %0d are missing",
+           lost_in_trailers,
+           missing_of[0] + missing_of[1]
+           ));
+    end
+  endtask
+
+  task automatic finish(longint last_frame);
+    logic [31:0] value;
+    wait_frame_received(last_frame + 1);
+    stream.poll();
+    check_frames(last_frame);
+
+    // COUNTERS
+    read_reg(ENC_ERR, value);
+    if (value != 0) fail($sformatf("ENC_ERR reads %0d on clean snapshots", value));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      read_reg(STAT_LOST + 12'(4 * channel), value);
+      if (int'(value) != missing_of[channel]) begin
+        fail($sformatf(
+             "STAT_LOST[%0d] reads %0d, %0d hits of the channel are missing",
+             channel,
+             value,
+             missing_of[channel]
+             ));
+      end
+    end
+    $display("RESULT test=%s frames=%0d expected=%0d/%0d matched=%0d missing=%0d/%0d", test_name,
+             stream.frames.size(), expected_of[0], expected_of[1], matched, missing_of[0],
+             missing_of[1]);
+    if (expected_of[0] == 0 || expected_of[1] == 0) fail("a channel had no hit to check");
+    if (matched == 0) fail("no hit was checked");
+    errors += stream.errors + sink.errors;
+    if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
+    $display("TB PASS");
+    $finish;
+  endtask
+
+  // TESTS
+  // Random edges on both channels, with runs where both channels have an
+  // edge in the same cycle or in back-to-back cycles.
+  task automatic scatter(longint first_cycle, longint last_cycle, int per_channel);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int placed = 0; placed < per_channel;) begin
+        longint cycle = first_cycle + longint'($urandom_range(int'(last_cycle - first_cycle)));
+        placed += add_edge(channel, cycle, $urandom_range(15, 1));
+      end
+    end
+  endtask
+
+  // Short runs of edges on both channels in the same cycles. A run is short
+  // enough that neither FIFO can fill whatever order the channels are served.
+  task automatic bursts(longint first_cycle, longint last_cycle, int count_of_bursts);
+    longint spacing = (last_cycle - first_cycle) / count_of_bursts;
+    for (int burst = 0; burst < count_of_bursts; burst++) begin
+      longint start = first_cycle + burst * spacing;
+      int length = $urandom_range(4, 1);
+      for (longint cycle = start; cycle < start + length; cycle++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          void'(add_edge(channel, cycle, $urandom_range(15, 1)));
+        end
+      end
+    end
+  endtask
+
+  // Frame boundaries: first and last cycles of a frame on both channels
+  task automatic boundary_edges(longint frame);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      void'(add_edge(channel, frame_start(frame) - 2 + channel, 15 - channel));
+      void'(add_edge(channel, frame_start(frame) + channel, 1 + channel));
+      void'(add_edge(channel, frame_start(frame) + 2, 8));
+    end
+  endtask
+
+  task automatic test_traffic();
+    expect_no_loss = 1'b1;
+    check_trailer_time = 1'b1;
+    set_edges(EDGES_LEAD_TRAIL);
+    scatter(frame_start(1) + 10, frame_start(4) - 10, 120);
+    bursts(frame_start(1) + 300, frame_start(4) - 300, 40);
+    boundary_edges(2);
+    boundary_edges(3);
+    build_expected();
+    finish(4);
+  endtask
+
+  // LEAD_TRAIL, then LEAD from frame 2, with edges on both sides of the
+  // boundary, and a stream that is ready 60% of cycles
+  task automatic test_mode_change();
+    expect_no_loss = 1'b1;
+    check_trailer_time = 1'b0;
+    sink.ready_percent = 60;
+    set_edges(EDGES_LEAD_TRAIL);
+    scatter(frame_start(1) + 10, frame_start(4) - 10, 100);
+    for (longint cycle = frame_start(2) - 6; cycle < frame_start(2) + 6; cycle++) begin
+      void'(add_edge(0, cycle, 3 + int'(cycle % 5)));
+      if (cycle % 2 == 0) void'(add_edge(1, cycle, 14 - int'(cycle % 7)));
+    end
+    wait_count(frame_start(1) + 1000);
+    set_edges(EDGES_LEAD);
+    build_expected();
+    finish(4);
+  endtask
+
+  // Both channels with an edge every cycle for a while: the group serves one
+  // record a cycle, so the FIFOs may overflow, and every hit that does not
+  // arrive must be counted against its channel and in a trailer.
+  task automatic test_overload();
+    expect_no_loss = 1'b0;
+    check_trailer_time = 1'b0;
+    sink.ready_percent = 80;
+    set_edges(EDGES_LEAD_TRAIL);
+    scatter(frame_start(1) + 10, frame_start(3) - 10, 60);
+    for (longint cycle = frame_start(1) + 2000; cycle < frame_start(1) + 2200; cycle++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        void'(add_edge(channel, cycle, $urandom_range(15, 1)));
+      end
+    end
+    build_expected();
+    finish(3);
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "traffic": test_traffic();
+      "mode_change": test_mode_change();
+      "overload": test_overload();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "traffic";
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    bfm = new(apb);
+    sink = new(axis);
+    stream = new(sink);
+    if (!stream.crc_selftest()) fail("CRC self-test");
+    sink.active = 1'b0;
+    fork
+      sink.run();
+      stream.run();
+    join_none
+    start_block();
+    run_test(test_name);
+  end
+
+endmodule
