@@ -205,7 +205,10 @@ new from these facts:
 Everything else nearest tap 0 is new, up to two per snapshot. When the
 parity says no edge is new, an unmatched transition is taken as old. Any
 other disagreement, or a third new edge, is an encoder error, and the edges
-are still reported with ENC_ERR set.
+are still reported with ENC_ERR set. A third new edge is seen only from the
+transitions the encoder reports: when an image of the previous snapshot's
+edge lies beyond the second transition, two new edges explain the snapshot
+as well as four, and no error is flagged.
 
 An edge whose start taps were metastable at the sampling edge can be missed
 in its own snapshot and first seen in the next at a code at or beyond P0,
