@@ -160,6 +160,31 @@ module tb_tdc2;
     return taps;
   endfunction
 
+  // LINE CONTROLS
+  // Both channels are enabled by the first APPLY and stay enabled, always in
+  // full resolution.
+  longint enable_frame = -1;
+  int control_errors;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      logic [NUM_CHANNELS-1:0] enable_expected;
+      enable_expected = (enable_frame >= 0 && count >= frame_start(enable_frame)) ? '1 : '0;
+      if (tdl_enable !== enable_expected || tdl_half_res !== 1'b0) begin
+        control_errors++;
+        if (control_errors <= 5) begin
+          fail($sformatf(
+               "cycle %0d: line enable %b half %b, expected %b and 0",
+               count,
+               tdl_enable,
+               tdl_half_res,
+               enable_expected
+               ));
+        end else errors++;
+      end
+    end
+  end
+
   always @(negedge clk) begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (rst_n) begin
@@ -200,6 +225,7 @@ module tb_tdc2;
     if (count % FRAME > FRAME - 200) fail("set_edges too close to a boundary");
     write_reg(MODE, {26'd0, 2'(edge_mode), 4'd0});
     write_reg(APPLY, 32'd1);
+    if (enable_frame < 0) enable_frame = frame + 1;
     for (longint later = frame + 1; later < frame + 64; later++) edges_of_frame[later] = edge_mode;
   endtask
 
