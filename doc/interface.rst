@@ -233,6 +233,11 @@ error).
 Two edges of one channel are resolved exactly when they are at least 32
 taps apart on the line, which is about 200 ps.
 
+The 16-tap proof build keeps these rules. Its line shows an edge only while
+the code is 1 to 15, and never an image. An edge that only moves the tap 0
+level is a parity disagreement, so it is counted as an encoder error and
+gives no hit.
+
 Edge modes
 ~~~~~~~~~~
 

@@ -73,11 +73,13 @@ commands are described in `tools/README.rst`.
 | `make synth-layout` | synthesis of the 8-channel build |
 | `make mutants` | planted faults applied to copies of the tree, see `dv/mutants/` |
 
-Testbenches: `encoder`, `edge_assembler`, `table_store` and `group_buffer`
-test those units alone. `tdc8`, `tdc_regs` and `tdc64` test the top level
-against a transaction-level reference model and a delay-line model with
-uneven bins, bubbles, metastable taps and temperature drift. `reg_header`
-checks the C header against the register package.
+Testbenches: `encoder`, `edge_assembler`, `table_store` (also at one group,
+`table_store_one_group`), `group_buffer` and `formatter` test those units
+alone. `tdc8`, `tdc_regs` and `tdc64` test the top level against a
+transaction-level reference model and a delay-line model with uneven bins,
+bubbles, metastable taps and temperature drift, and `tdc2` tests the
+two-channel, 16-tap proof build. `reg_header` checks the C header against
+the register package.
 
 ## Measured results
 
@@ -89,8 +91,13 @@ checks the C header against the register package.
 | Trailer after the frame end, four channels enabled, stream ready | within 64 cycles | 26 cycles | `make test-tdc8` (gated_groups) |
 
 The hit-loss figures are the simulator of record's runs of 8, 6 and 4
-frames. Synthesis figures are given in the known issues below, because the
-clock is not yet met with margin.
+frames.
+
+Synthesis of the 64-channel design (`make synth`) gives 545,150 cells,
+88,752 of them registers, with an area of 82,925 um^2. By the synthesis
+tool's estimate of the layout the 575 MHz clock is met with 72 ps to spare.
+By ideal clocks before repair the worst slack is -73.8 ps, which is listed
+below.
 
 ## Known issues
 
@@ -106,11 +113,12 @@ clock is not yet met with margin.
   0. The power targets are not measured. The encoder keeps its even/odd
   split only through its first stage, so half resolution still clocks about
   170 flops per channel that it could hold.
-- Timing is not met with margin. Synthesis of the 64-channel design
-  (`make synth`) estimates the 575 MHz clock met with 30 ps to spare after
-  repair, but by ideal clocks before repair the worst slack was -233 ps in
-  the edge assembler and, after that was restructured, -161 ps in the group
-  arbiter's span-completion tree.
+- Timing is not met by ideal clocks before repair. After two rounds of
+  restructuring (edge assembler output stage, group arbiter, lookup accept,
+  CRC) the worst slack of `make synth` is -73.8 ps, in the edge assembler's
+  one-cycle classification loop, followed by -65.6 ps in the 32-bit
+  saturating STAT_LOST counters of the register block. The layout estimate
+  meets the clock with 72 ps to spare. No layout has been run.
 - Layout (`make pnr`), equivalence checking, the gate-level test from an
   unknown state, the coverage target and the formal proofs are not written
   yet.
@@ -124,6 +132,10 @@ clock is not yet met with margin.
   starts at the buffer head, which loses nothing but keeps the buffer full
   longer.
 - The 32-bit counters' saturation is not simulated (it needs 2^32 events).
+- More than two new edges in one snapshot right after a snapshot with a new
+  edge are reported as two edges without ENC_ERR, because the image of the
+  earlier edge hides behind the encoder's third-transition flag. The
+  specification states this limit.
 - In the top-level tests late-corrected edges are checked within two taps
   of the model's code, and the 8 MHz hit-loss run lost no hit, so counted
   losses are exercised only by `tdc8` backpressure and `tdc_regs` counters.
