@@ -22,11 +22,11 @@ module tw_edge_assembler #(
   localparam int P0_FRAC = 2;  // P0 filter weight 1/4
   localparam int SPAN_ACC_W = CODE_W + SPAN_FRAC;
   localparam int P0_ACC_W = CODE_W + P0_FRAC;
-  localparam int DIFF_W = CODE_W + 2;
+  localparam int BOUND_W = CODE_W + 3;
   localparam int AGE_W = TOT_CYC_W + 1;
   localparam int P0_NEAR_TAPS = 2;
   localparam logic [STAMP_W-1:0] STAMP_OFFSET = STAMP_W'(ENC_LATENCY + SNAP_TO_CYCLE);
-  localparam logic signed [DIFF_W-1:0] TOL = DIFF_W'(IMAGE_TOL);
+  localparam logic signed [BOUND_W-1:0] TOL = BOUND_W'(IMAGE_TOL);
 
   typedef struct packed {
     logic               valid;
@@ -54,54 +54,78 @@ module tw_edge_assembler #(
   end
 
   // STAGE B: CLASSIFICATION STATE
-  logic                              history_r;  // previous snapshot was enabled
-  logic                              level_r;
-  logic [           1:0]             prev_count_r;
-  logic [           1:0][CODE_W-1:0] prev_pos_r;  // raw positions, [0] nearest tap 0
-  logic [SPAN_ACC_W-1:0]             span_acc_r;
-  logic [  P0_ACC_W-1:0]             p0_acc_r;
-  logic                              p0_measured_r;
-  logic                              cfg_seen_r;
-  logic [    CODE_W-1:0]             span_cfg_r;
-  res_e                              res_cfg_r;
+  logic                  history_r;  // previous snapshot was enabled
+  logic                  level_r;
+  logic [           1:0] prev_count_r;
+  logic [    CODE_W-1:0] prev_pos_r;  // raw position nearest tap 0
+  logic [SPAN_ACC_W-1:0] span_acc_r;
+  logic [  P0_ACC_W-1:0] p0_acc_r;
+  logic                  p0_measured_r;
+  logic                  cfg_seen_r;
+  logic [    CODE_W-1:0] span_cfg_r;
+  res_e                  res_cfg_r;
 
   // Span and P0 restart
-  logic                              restart;
-  logic [    CODE_W-1:0]             span;
-  logic [    CODE_W-1:0]             p0;
-  logic                              p0_valid;
+  logic                  restart;
+  logic [    CODE_W-1:0] span_measured;
+  logic [    CODE_W-1:0] span;
+  logic [    CODE_W-1:0] p0;
+  logic                  p0_valid;
 
-  assign restart  = !cfg_seen_r || (cfg_a.tdl_span != span_cfg_r) || (cfg_a.res != res_cfg_r);
-  assign span     = restart ? cfg_a.tdl_span : span_acc_r[SPAN_ACC_W-1:SPAN_FRAC];
-  assign p0       = p0_acc_r[P0_ACC_W-1:P0_FRAC];
-  assign p0_valid = p0_measured_r && !restart;
+  assign restart       = !cfg_seen_r || (cfg_a.tdl_span != span_cfg_r) || (cfg_a.res != res_cfg_r);
+  assign span_measured = span_acc_r[SPAN_ACC_W-1:SPAN_FRAC];
+  assign span          = restart ? cfg_a.tdl_span : span_measured;
+  assign p0            = p0_acc_r[P0_ACC_W-1:P0_FRAC];
+  assign p0_valid      = p0_measured_r && !restart;
 
-  // Image match
+  // Image window
   // An image lies one period beyond its edge, which is P0 taps for an edge
   // near tap 0 and S taps on average. With uneven bins the distance moves
   // between the two along the line, so the window spans both plus the INL.
-  logic signed [DIFF_W-1:0] image_low;
-  logic signed [DIFF_W-1:0] image_high;
-  logic        [       1:0] match;
+  // The window is added to this snapshot's positions one snapshot ahead, so
+  // that the classification only compares. It still holds for the next
+  // snapshot whenever that one has a previous edge to match: a lone image that
+  // moves S or P0 leaves no new edge behind, and a TDL_SPAN or resolution
+  // change in the next snapshot takes the window from i_cfg instead.
+  logic                      low_from_p0;
+  logic                      high_from_p0;
+  logic                      restart_next;
+  logic        [ CODE_W-1:0] low_base;
+  logic        [ CODE_W-1:0] high_base;
+  logic signed [BOUND_W-1:0] image_low_r  [2];  // per previous position, [0] nearest tap 0
+  logic signed [BOUND_W-1:0] image_high_r [2];
 
-  always_comb begin
-    image_low  = $signed({2'b00, span}) - TOL;
-    image_high = $signed({2'b00, span}) + TOL;
-    if (p0_valid && (p0 < span)) begin
-      image_low = $signed({2'b00, p0}) - TOL;
-    end
-    if (p0_valid && (p0 > span)) begin
-      image_high = $signed({2'b00, p0}) + TOL;
+  // P0 is compared with the measured span only, because a valid P0 excludes
+  // a restart. The compare then runs beside the restart decode.
+  assign low_from_p0 = p0_valid && (p0 < span_measured);
+  assign high_from_p0 = p0_valid && (p0 > span_measured);
+  assign restart_next = (i_cfg.tdl_span != cfg_a.tdl_span) || (i_cfg.res != cfg_a.res);
+  assign low_base = restart_next ? i_cfg.tdl_span : low_from_p0 ? p0 : span;
+  assign high_base = restart_next ? i_cfg.tdl_span : high_from_p0 ? p0 : span;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      image_low_r  <= '{default: '0};
+      image_high_r <= '{default: '0};
+    end else begin
+      for (int j = 0; j < 2; j++) begin
+        image_low_r[j]  <= $signed({3'b000, enc_a.pos[j]}) + $signed({3'b000, low_base}) - TOL;
+        image_high_r[j] <= $signed({3'b000, enc_a.pos[j]}) + $signed({3'b000, high_base}) + TOL;
+      end
     end
   end
 
+  // Image match
+  logic [1:0] match;
+
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      logic signed [DIFF_W-1:0] distance;
+      logic signed [BOUND_W-1:0] position;
+      position = $signed({3'b000, enc_a.pos[i]});
       match[i] = 1'b0;
       for (int j = 0; j < 2; j++) begin
-        distance = $signed({2'b00, enc_a.pos[i]}) - $signed({2'b00, prev_pos_r[j]});
-        if ((2'(j) < prev_count_r) && (distance >= image_low) && (distance <= image_high)) begin
+        if ((2'(j) < prev_count_r) && (position >= image_low_r[j]) &&
+            (position <= image_high_r[j])) begin
           match[i] = enc_a.found[i];
         end
       end
@@ -197,8 +221,8 @@ module tw_edge_assembler #(
   logic [  P0_ACC_W-1:0] p0_acc_nxt;
 
   assign lone_image = cfg_a.enable && history_r && !parity && enc_a.found[0] && !enc_a.found[1] &&
-      !enc_a.more && !enc_a.err && (prev_count_r == 2'd1) && (enc_a.pos[0] > prev_pos_r[0]);
-  assign sample = enc_a.pos[0] - prev_pos_r[0];
+      !enc_a.more && !enc_a.err && (prev_count_r == 2'd1) && (enc_a.pos[0] > prev_pos_r);
+  assign sample = enc_a.pos[0] - prev_pos_r;
   assign span_acc_nxt = span_acc_r - (span_acc_r >> SPAN_FRAC) + SPAN_ACC_W'(sample);
   assign p0_acc_nxt = p0_measured_r ? p0_acc_r - (p0_acc_r >> P0_FRAC) + P0_ACC_W'(sample) : {sample, 2'b10};
 
@@ -220,7 +244,7 @@ module tw_edge_assembler #(
         p0_measured_r <= 1'b0;
       end else if (lone_image) begin
         span_acc_r <= span_acc_nxt;
-        if (prev_pos_r[0] <= CODE_W'(P0_NEAR_TAPS)) begin
+        if (prev_pos_r <= CODE_W'(P0_NEAR_TAPS)) begin
           p0_acc_r      <= p0_acc_nxt;
           p0_measured_r <= 1'b1;
         end
@@ -239,7 +263,7 @@ module tw_edge_assembler #(
       history_r    <= cfg_a.enable;
       level_r      <= enc_a.level;
       prev_count_r <= new_count;
-      prev_pos_r   <= enc_a.pos;
+      prev_pos_r   <= enc_a.pos[0];
     end
   end
 
@@ -533,6 +557,22 @@ module tw_edge_assembler #(
   endproperty
   a_disabled_encoder_quiet :
   assert property (p_disabled_encoder_quiet);
+
+  // The image bounds are taken one snapshot early, which holds only while
+  // these two facts do.
+  property p_lone_image_leaves_no_edge;
+    @(posedge i_clk) disable iff (!i_rst_n) lone_image |=> (prev_count_r == 2'd0);
+  endproperty
+  a_lone_image_leaves_no_edge :
+  assert property (p_lone_image_leaves_no_edge);
+
+  property p_restart_foreseen;
+    @(posedge i_clk) disable iff (!i_rst_n) (prev_count_r != 2'd0) |-> (restart == $past(
+        restart_next
+    ));
+  endproperty
+  a_restart_foreseen :
+  assert property (p_restart_foreseen);
 
   property p_records_packed;
     @(posedge i_clk) disable iff (!i_rst_n) o_rec_valid[1] |-> o_rec_valid[0];
