@@ -93,11 +93,12 @@ the register package.
 The hit-loss figures are the simulator of record's runs of 8, 6 and 4
 frames.
 
-Synthesis of the 64-channel design (`make synth`) gives 545,150 cells,
-88,752 of them registers, with an area of 82,925 um^2. By the synthesis
-tool's estimate of the layout the 575 MHz clock is met with 72 ps to spare.
-By ideal clocks before repair the worst slack is -73.8 ps, which is listed
-below.
+Synthesis of the 64-channel design (`make synth`) gives 545,347 cells,
+91,282 of them registers, with an area of 83,608 um^2. By the synthesis
+tool's estimate of the layout the 575 MHz clock is met with 82 ps to spare.
+By ideal clocks before repair the worst slack is -46.0 ps (total -241 ps),
+which is listed below. The eight-channel build (`make synth-layout`) has
+71,602 cells.
 
 ## Known issues
 
@@ -114,11 +115,10 @@ below.
   split only through its first stage, so half resolution still clocks about
   170 flops per channel that it could hold.
 - Timing is not met by ideal clocks before repair. After two rounds of
-  restructuring (edge assembler output stage, group arbiter, lookup accept,
-  CRC) the worst slack of `make synth` is -73.8 ps, in the edge assembler's
-  one-cycle classification loop, followed by -65.6 ps in the 32-bit
-  saturating STAT_LOST counters of the register block. The layout estimate
-  meets the clock with 72 ps to spare. No layout has been run.
+  restructuring (edge assembler output stage and classification loop, group
+  arbiter, lookup accept, CRC) the worst slack of `make synth` is -46.0 ps,
+  on a few encoder output registers, with a total of -241 ps. The layout
+  estimate meets the clock with 82 ps to spare. No layout has been run.
 - Layout (`make pnr`), equivalence checking, the gate-level test from an
   unknown state, the coverage target and the formal proofs are not written
   yet.
