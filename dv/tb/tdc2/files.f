@@ -4,5 +4,6 @@ dv/models/fakeram7_128x64.sv
 dv/models/fakeregfile_128x64.sv
 dv/env/tw_apb_if.sv
 dv/env/tw_axis_if.sv
+dv/env/tw_tdc_harness.sv
 dv/env/tw_env_pkg.sv
 dv/tb/tdc2/tb_tdc2.sv

@@ -19,23 +19,14 @@ module tb_tdc8;
   localparam logic [11:0] ENC_ERR = 12'h064;
   localparam logic [11:0] STAT_LOST = 12'h100;
 
-  // CLOCK, RESET AND TIME BASE
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  // CLOCK, RESET AND BLOCK UNDER TEST
+  logic clk;
+  logic rst_n = 1'b0;
   longint count;
-  longint cycles_run;
   longint max_cycles = 400000;
+  logic test_mode = 1'b0;
+  logic trigger = 1'b0;
 
-  always #870 clk = !clk;
-
-  always @(posedge clk) begin
-    if (!rst_n) count <= 0;
-    else count <= count + 1;
-    cycles_run <= cycles_run + 1;
-    if (cycles_run > max_cycles) $fatal(1, "watchdog: %0d cycles", cycles_run);
-  end
-
-  // BLOCK UNDER TEST
   tw_apb_if apb (.clk(clk));
   tw_axis_if axis (.clk(clk));
 
@@ -45,33 +36,23 @@ module tb_tdc8;
   logic tdl_half_res;
   logic irq;
 
-  tw_tdc #(
+  tw_tdc_harness #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_TAPS(NUM_TAPS)
-  ) dut (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_test_mode(1'b0),
-      .i_psel(apb.psel),
-      .i_penable(apb.penable),
-      .i_pwrite(apb.pwrite),
-      .i_paddr(apb.paddr),
-      .i_pwdata(apb.pwdata),
-      .i_pstrb(apb.pstrb),
-      .i_pprot(apb.pprot),
-      .o_prdata(apb.prdata),
-      .o_pready(apb.pready),
-      .o_pslverr(apb.pslverr),
-      .i_tdl_snapshot(tdl_snapshot),
-      .i_tdl_activity(tdl_activity),
-      .o_tdl_enable(tdl_enable),
-      .o_tdl_half_res(tdl_half_res),
-      .i_trigger(1'b0),
-      .o_axis_tdata(axis.tdata),
-      .o_axis_tvalid(axis.tvalid),
-      .o_axis_tlast(axis.tlast),
-      .i_axis_tready(axis.tready),
-      .o_irq(irq)
+  ) harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count(count),
+      .max_cycles(max_cycles),
+      .test_mode(test_mode),
+      .trigger(trigger),
+      .tdl_snapshot(tdl_snapshot),
+      .tdl_activity(tdl_activity),
+      .tdl_enable(tdl_enable),
+      .tdl_half_res(tdl_half_res),
+      .irq(irq),
+      .apb(apb),
+      .axis(axis)
   );
 
   // ENVIRONMENT
