@@ -2,7 +2,9 @@
 # Runs testbenches in the simulator of record (poppy) and in Verilator.
 # Usage: tools/run_tests.sh BUILD_DIR TB_NAME...
 # Each dv/tb/NAME holds files.f and runs.txt ("RUN_NAME SEED +plusargs" a line).
-# A run passes when the simulator exits 0 and the log holds "TB PASS".
+# A run passes when the simulator exits 0 and the log holds "TB PASS". Verilator
+# runs with a raised error limit so that its log shows every mismatch; it then
+# exits 0 after an $error or a failed assertion, so any "%Error" line fails the run.
 set -u
 build=$1
 shift
@@ -29,8 +31,12 @@ run_one() {
       echo "FAIL $tb.$run.$sim (no build, see $build/logs/$tb.verilator.build.log)"
       return 1
     fi
-    timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+    timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+error+limit+1000 "$@" >"$log" 2>&1
     rc=$?
+    if [ $rc -eq 0 ] && grep -q '%Error' "$log"; then
+      rc=1
+    fi
   fi
   if [ $rc -eq 0 ] && grep -q "TB PASS" "$log"; then
     echo "PASS $tb.$run.$sim"
