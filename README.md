@@ -139,5 +139,3 @@ which is listed below. The eight-channel build (`make synth-layout`) has
 - In the top-level tests late-corrected edges are checked within two taps
   of the model's code, and the 8 MHz hit-loss run lost no hit, so counted
   losses are exercised only by `tdc8` backpressure and `tdc_regs` counters.
-- Verilator stops at the first `$error`, so a failing Verilator log shows
-  only the first mismatch. The simulator of record's log shows all of them.
