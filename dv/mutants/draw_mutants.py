@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Usage: dv/mutants/draw_mutants.py TABLE [--count N] [--dry-run]"""
+"""Usage: dv/mutants/draw_mutants.py TABLE [--count N] [--files GLOB ...] [--dry-run]"""
 
 import argparse
 import fnmatch
@@ -111,10 +111,12 @@ def apply(operator, text):
     return code[: match.start()] + match.expand(replacement) + code[match.end():] + text[len(code):]
 
 
-def candidates(operators, taken):
+def candidates(operators, taken, files):
     found = []
     for path in sorted((ROOT / "rtl").glob("tw_*.sv")):
         name = str(path.relative_to(ROOT))
+        if not any(fnmatch.fnmatch(name, pattern) for pattern in files):
+            continue
         if name in EXCLUDED_FILES or re.search(r"^\s*package\b", path.read_text(), re.M):
             continue
         in_assertions = False
@@ -159,6 +161,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--files", nargs="+", default=["rtl/tw_*.sv"],
+                        help="draw only from these files, for a unit's share when it joins")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -168,7 +172,7 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
     operators = read_operators()
     tests = read_tests()
-    found = candidates(operators, taken)
+    found = candidates(operators, taken, args.files)
     control = [item for item in found if item[3] == "control"]
     data = [item for item in found if item[3] == "data"]
 
