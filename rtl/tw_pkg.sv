@@ -99,6 +99,14 @@ package tw_pkg;
     CAL_BYPASS     = 2'd2
   } cal_mode_e;
 
+  // Code-density engine state, as CAL_STAT shows it
+  typedef enum logic [1:0] {
+    CAL_IDLE    = 2'd0,
+    CAL_CLEAR   = 2'd1,
+    CAL_COLLECT = 2'd2,
+    CAL_BUILD   = 2'd3
+  } cal_state_e;
+
   // ACTIVE CONFIGURATION
   typedef struct packed {
     logic [NUM_CHANNELS_MAX-1:0] ch_en;
