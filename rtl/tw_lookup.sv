@@ -113,7 +113,10 @@ module tw_lookup
   assign o_req.code = req_r.second ? req_r.rec.rec.trail_code : req_r.rec.rec.code;
   assign o_req.second = req_r.second;
 
-  assign o_snoop_valid = o_req.valid;
+  // Codes of records with ENC_ERR may sit in the wrong bin, and bypassed
+  // records can still arrive after calibration is switched back on, so
+  // neither is offered to the code-density engine.
+  assign o_snoop_valid = o_req.valid && !req_r.rec.rec.enc_err && !req_r.rec.rec.bypass;
   assign o_snoop_channel = o_req.channel;
   assign o_snoop_code = o_req.code;
 

@@ -182,6 +182,8 @@ module tb_table_store #(
   int unsigned resets_done = 0;
   int unsigned first_cycle_accepts = 0;
   int unsigned raw_before_swap = 0;
+  int unsigned snoops_offered = 0;
+  int unsigned snoops_withheld = 0;
   int unsigned swap_burst_reads = 0;
 
   // REFERENCE CONVERTER
@@ -415,6 +417,8 @@ module tb_table_store #(
 
   task automatic check_group(int g);
     arb_rec_t r;
+    arb_rec_t snoop_rec;
+    logic snoop_expected;
     conv_hit_t e;
     int oldest_age;
     int next_due;
@@ -446,11 +450,21 @@ module tb_table_store #(
       fail($sformatf("group %0d ready without room or during a TOT read", g));
     end
 
-    // snoop
-    if ((snoop_valid[g] !== req[g].valid) ||
-        (req[g].valid && ((snoop_channel[g] !== req[g].channel) ||
-                          (snoop_code[g] !== req[g].code)))) begin
-      fail($sformatf("group %0d snoop differs from the table read", g));
+    // snoop: every table read except those of records with ENC_ERR or bypass
+    snoop_expected = 1'b0;
+    if (req[g].valid) begin
+      snoop_rec = '0;
+      if (second_due[g] == 1) snoop_rec = second_rec[g];
+      else if (wait_first[g].size() != 0) snoop_rec = wait_first[g][0];
+      snoop_expected = !snoop_rec.rec.enc_err && !snoop_rec.rec.bypass;
+      if (snoop_expected) snoops_offered++;
+      else snoops_withheld++;
+    end
+    if ((snoop_valid[g] !== snoop_expected) ||
+        (snoop_expected && ((snoop_channel[g] !== req[g].channel) ||
+                            (snoop_code[g] !== req[g].code)))) begin
+      fail($sformatf("group %0d snoop %b, expected %b for the table read", g, snoop_valid[g],
+                     snoop_expected));
     end
 
     // table requests
@@ -615,6 +629,8 @@ module tb_table_store #(
     $display("raw before the first swap %0d, reads in a swap cycle %0d, TOT straddles %0d",
              raw_before_swap, swap_burst_reads, straddles);
     $display("accepts in the first cycle after reset %0d", first_cycle_accepts);
+    $display("snoops offered %0d, withheld for ENC_ERR or bypass %0d", snoops_offered,
+             snoops_withheld);
 
     if (hits_checked == 0) fail("no hit checked");
     if (hits_calibrated < min_calibrated) fail("too few calibrated hits");
