@@ -40,6 +40,8 @@ module tw_cd_engine
   localparam int LOCAL_W = $clog2(GROUP_CHANNELS);
   localparam int REMAIN_W = HITS_LOG2_MAX;  // codes still to count after the next one
   localparam int SUM_W = HIST_W + 1;  // 2 C_k + h_k reaches 2^27
+  localparam int LOW_W = 14;  // the running sum and 2 C_k + h_k are added in two halves
+  localparam int HIGH_W = HIST_W - LOW_W;
   localparam int SHIFT_W = 4;
   localparam int TICK_W = 12;  // one timeout unit is 4,096 cycles
   localparam int UNITS_W = 16;
@@ -113,15 +115,24 @@ module tw_cd_engine
   logic pass2_valid_r;
   logic [BIN_W-1:0] pass2_bin_r;
   logic [HIST_W-1:0] pass2_count_r;
-  logic [HIST_W-1:0] below_r;  // C_k, codes below the bin in pass stage 2
+  logic [LOW_W-1:0] below_low_r;  // low half of C_k in stage 2
+  logic [LOW_W:0] below_low_sum;
+  logic [LOW_W:0] pass2_sum_low;
   logic pass3_valid_r;
   logic [BIN_W-1:0] pass3_bin_r;
-  logic [SUM_W-1:0] pass3_sum_r;
-  logic [SUM_W-1:0] pass3_scaled;
-  logic [F_W-1:0] pass3_entry;
+  logic [HIGH_W-1:0] below_high_r;  // high half of C_k in stage 3
+  logic below_carry_r;
+  logic [HIGH_W-1:0] pass3_count_high_r;
+  logic pass3_below_bit_r;  // bit LOW_W - 1 of C_k, shifted into the high half of 2 C_k
+  logic [LOW_W:0] pass3_sum_low_r;
   logic pass4_valid_r;
   logic [BIN_W-1:0] pass4_bin_r;
-  logic [F_W-1:0] pass4_entry_r;
+  logic [SUM_W-1:0] pass4_sum_r;
+  logic [SUM_W-1:0] pass4_scaled;
+  logic [F_W-1:0] pass4_entry;
+  logic pass5_valid_r;
+  logic [BIN_W-1:0] pass5_bin_r;
+  logic [F_W-1:0] pass5_entry_r;
   logic [TABLE_LANES-2:0][F_W-1:0] lanes_r;
   logic word_valid_r;
   logic [TABLE_ADDR_W-1:0] word_addr_r;
@@ -404,6 +415,7 @@ module tw_cd_engine
       pass2_valid_r <= 1'b0;
       pass3_valid_r <= 1'b0;
       pass4_valid_r <= 1'b0;
+      pass5_valid_r <= 1'b0;
       word_valid_r <= 1'b0;
       swap_pending_r <= 1'b0;
     end else if (abandon) begin
@@ -411,6 +423,7 @@ module tw_cd_engine
       pass2_valid_r <= 1'b0;
       pass3_valid_r <= 1'b0;
       pass4_valid_r <= 1'b0;
+      pass5_valid_r <= 1'b0;
       word_valid_r <= 1'b0;
       swap_pending_r <= 1'b0;
     end else begin
@@ -419,7 +432,8 @@ module tw_cd_engine
         pass2_valid_r <= pass1_valid_r;
         pass3_valid_r <= pass2_valid_r;
         pass4_valid_r <= pass3_valid_r;
-        word_valid_r  <= pass4_valid_r && (pass4_bin_r[LANE_W-1:0] == LANE_W'(TABLE_LANES - 1));
+        pass5_valid_r <= pass4_valid_r;
+        word_valid_r  <= pass5_valid_r && (pass5_bin_r[LANE_W-1:0] == LANE_W'(TABLE_LANES - 1));
       end
       if (word_valid_r && advance && (word_addr_r == TABLE_ADDR_W'(WORDS - 1))) begin
         swap_pending_r <= 1'b1;
@@ -429,12 +443,25 @@ module tw_cd_engine
     end
   end
 
-  // Stage 2 keeps the running sum. It restarts while the pass waits.
+  // RUNNING SUM
+  // C_k and 2 C_k + h_k are added in two halves, the high half one stage
+  // after the low half with the carries registered between, because a
+  // 27-bit carry chain fills most of the period. Both restart while the
+  // pass waits.
+  assign below_low_sum = {1'b0, below_low_r} + {1'b0, pass2_count_r[LOW_W-1:0]};
+  assign pass2_sum_low = {below_low_r[LOW_W-2:0], 1'b0} + {1'b0, pass2_count_r[LOW_W-1:0]};
+
   always_ff @(posedge i_clk) begin
     if (build_wait_r) begin
-      below_r <= '0;
-    end else if (advance && pass2_valid_r) begin
-      below_r <= below_r + pass2_count_r;
+      below_low_r  <= '0;
+      below_high_r <= '0;
+    end else if (advance) begin
+      if (pass2_valid_r) begin
+        below_low_r <= below_low_sum[LOW_W-1:0];
+      end
+      if (pass3_valid_r) begin
+        below_high_r <= below_high_r + pass3_count_high_r + HIGH_W'(below_carry_r);
+      end
     end
   end
 
@@ -449,20 +476,29 @@ module tw_cd_engine
       end
       if (pass2_valid_r) begin
         pass3_bin_r <= pass2_bin_r;
-        pass3_sum_r <= {below_r, 1'b0} + SUM_W'(pass2_count_r);
+        below_carry_r <= below_low_sum[LOW_W];
+        pass3_count_high_r <= pass2_count_r[HIST_W-1:LOW_W];
+        pass3_below_bit_r <= below_low_r[LOW_W-1];
+        pass3_sum_low_r <= pass2_sum_low;
       end
       if (pass3_valid_r) begin
-        pass4_bin_r   <= pass3_bin_r;
-        pass4_entry_r <= pass3_entry;
+        pass4_bin_r <= pass3_bin_r;
+        pass4_sum_r[LOW_W-1:0] <= pass3_sum_low_r[LOW_W-1:0];
+        pass4_sum_r[SUM_W-1:LOW_W] <= {below_high_r, pass3_below_bit_r} +
+            (SUM_W - LOW_W)'(pass3_count_high_r) + (SUM_W - LOW_W)'(pass3_sum_low_r[LOW_W]);
       end
       if (pass4_valid_r) begin
-        if (pass4_bin_r[LANE_W-1:0] == LANE_W'(TABLE_LANES - 1)) begin
-          word_addr_r <= TABLE_ADDR_W'(pass4_bin_r >> LANE_W);
-          word_data_r <= {pass4_entry_r, lanes_r};
+        pass5_bin_r   <= pass4_bin_r;
+        pass5_entry_r <= pass4_entry;
+      end
+      if (pass5_valid_r) begin
+        if (pass5_bin_r[LANE_W-1:0] == LANE_W'(TABLE_LANES - 1)) begin
+          word_addr_r <= TABLE_ADDR_W'(pass5_bin_r >> LANE_W);
+          word_data_r <= {pass5_entry_r, lanes_r};
         end
         for (int lane = 0; lane < TABLE_LANES - 1; lane++) begin
-          if (pass4_bin_r[LANE_W-1:0] == LANE_W'(lane)) begin
-            lanes_r[lane] <= pass4_entry_r;
+          if (pass5_bin_r[LANE_W-1:0] == LANE_W'(lane)) begin
+            lanes_r[lane] <= pass5_entry_r;
           end
         end
       end
@@ -471,13 +507,13 @@ module tw_cd_engine
 
   // Scale and clamp. The sum is at most 2^(N+1), which scales to 4,096.
   always_comb begin
-    pass3_scaled = pass3_sum_r >> shift_r;
-    if (pass3_scaled[SUM_W-1:F_W] != '0) begin
-      pass3_entry = F_W'(F_MAX);
-    end else if (pass3_scaled[F_W-1:0] < F_W'(F_MIN)) begin
-      pass3_entry = F_W'(F_MIN);
+    pass4_scaled = pass4_sum_r >> shift_r;
+    if (pass4_scaled[SUM_W-1:F_W] != '0) begin
+      pass4_entry = F_W'(F_MAX);
+    end else if (pass4_scaled[F_W-1:0] < F_W'(F_MIN)) begin
+      pass4_entry = F_W'(F_MIN);
     end else begin
-      pass3_entry = pass3_scaled[F_W-1:0];
+      pass4_entry = pass4_scaled[F_W-1:0];
     end
   end
 
