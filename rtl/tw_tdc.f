@@ -14,6 +14,7 @@ rtl/tw_lookup.sv
 rtl/tw_group_buffer.sv
 rtl/tw_group.sv
 rtl/tw_table_store.sv
+rtl/tw_cd_engine.sv
 rtl/tw_frame_merger.sv
 rtl/tw_loss_sum.sv
 rtl/tw_formatter.sv

@@ -55,6 +55,10 @@ module tw_tdc #(
   logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc;
   logic [NUM_CHANNELS-1:0] enc_err;
   logic trig_seen;
+  logic [CHAN_W-1:0] cal_channel;
+  logic [1:0] cal_state;
+  logic cal_abandon;
+  logic table_swap;
 
   tw_apb_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -79,10 +83,10 @@ module tw_tdc #(
       .i_enc_err     (enc_err),
       .i_trig_seen   (trig_seen),
       .i_trig_lost   (1'b0),
-      .i_cal_channel ('0),
-      .i_cal_state   ('0),
-      .i_cal_abandon (1'b0),
-      .i_table_swap  (1'b0),
+      .i_cal_channel (cal_channel),
+      .i_cal_state   (cal_state),
+      .i_cal_abandon (cal_abandon),
+      .i_table_swap  (table_swap),
       .i_gated       ('0),
       .o_irq         (o_irq)
   );
@@ -158,8 +162,44 @@ module tw_tdc #(
     );
   end
 
-  // TABLE STORE
+  // CODE-DENSITY ENGINE
+  logic cal_wr_en;
+  logic [TABLE_ADDR_W-1:0] cal_wr_addr;
+  logic [TABLE_DATA_W-1:0] cal_wr_data;
+  logic cal_swap;
+  logic [CHAN_W-1:0] cal_swap_channel;
+  logic cal_invalidate;
   logic spare_ready;
+
+  tw_cd_engine #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_GROUPS  (NUM_GROUPS),
+      .NUM_TAPS    (NUM_TAPS)
+  ) u_cd_engine (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cal_mode     (cfg.cal_mode),
+      .i_hits_log2    (cfg.hits_log2),
+      .i_cal_timeout  (cfg.cal_timeout),
+      .i_ch_en        (cfg.ch_en[NUM_CHANNELS-1:0]),
+      .i_res          (cfg.res),
+      .i_snoop_valid  (snoop_valid),
+      .i_snoop_channel(snoop_channel),
+      .i_snoop_code   (snoop_code),
+      .o_wr_en        (cal_wr_en),
+      .o_wr_addr      (cal_wr_addr),
+      .o_wr_data      (cal_wr_data),
+      .o_swap         (cal_swap),
+      .o_swap_channel (cal_swap_channel),
+      .i_spare_ready  (spare_ready),
+      .o_invalidate   (cal_invalidate),
+      .o_channel      (cal_channel),
+      .o_state        (cal_state),
+      .o_abandon      (cal_abandon),
+      .o_table_swap   (table_swap)
+  );
+
+  // TABLE STORE
   logic [NUM_CHANNELS-1:0] table_valid;
 
   tw_table_store #(
@@ -170,13 +210,13 @@ module tw_tdc #(
       .i_rst_n           (i_rst_n),
       .i_req             (tbl_req),
       .o_rsp             (tbl_rsp),
-      .i_cal_wr_en       (1'b0),
-      .i_cal_wr_addr     ('0),
-      .i_cal_wr_data     ('0),
-      .i_cal_swap        (1'b0),
-      .i_cal_swap_channel('0),
+      .i_cal_wr_en       (cal_wr_en),
+      .i_cal_wr_addr     (cal_wr_addr),
+      .i_cal_wr_data     (cal_wr_data),
+      .i_cal_swap        (cal_swap),
+      .i_cal_swap_channel(cal_swap_channel),
       .o_spare_ready     (spare_ready),
-      .i_invalidate      (1'b0),
+      .i_invalidate      (cal_invalidate),
       .o_table_valid     (table_valid)
   );
 
@@ -256,9 +296,8 @@ module tw_tdc #(
 
   assign trig_seen = trigger_sync & ~trigger_sync_r;
 
-  // UNUSED UNTIL THE POWER CONTROLLER AND ENGINE ARE BUILT
+  // UNUSED UNTIL THE POWER CONTROLLER IS BUILT
   logic unused;
-  assign unused = ^{i_test_mode, i_tdl_activity, spare_ready, table_valid, snoop_valid,
-                    snoop_channel, snoop_code, cfg};
+  assign unused = ^{i_test_mode, i_tdl_activity, table_valid, cfg};
 
 endmodule

@@ -591,6 +591,28 @@ module tb_tdc_regs;
     return ~crc;
   endfunction
 
+  // The engine runs its clearing pass (state CLEAR) in the first NUM_TAPS
+  // cycles after reset and is IDLE on channel 0 after it, as no channel is
+  // enabled. A read close to the end of the pass may see either.
+  task automatic check_cal_stat_after_reset();
+    logic [31:0] data;
+    longint issued;
+    issued = count;
+    reg_read(ADDR_CAL_STAT, data);
+    checks++;
+    if (issued + 4 < NUM_TAPS) begin
+      if (data !== 32'h0000_0100) fail($sformatf("CAL_STAT 0x%08h in the clearing pass", data));
+    end else if (issued > NUM_TAPS) begin
+      if (data !== 32'h0) fail($sformatf("CAL_STAT 0x%08h after the clearing pass", data));
+    end else if (data !== 32'h0 && data !== 32'h0000_0100) begin
+      fail($sformatf("CAL_STAT 0x%08h at the end of the clearing pass", data));
+    end
+    if (issued <= NUM_TAPS) begin
+      wait_count(NUM_TAPS + 2);
+      check_reg(ADDR_CAL_STAT, 32'h0);
+    end
+  endtask
+
   // TESTS
 
   task automatic test_reset_values();
@@ -598,7 +620,7 @@ module tb_tdc_regs;
     for (int pass = 0; pass < 2; pass++) begin
       check_reg(ADDR_ID, 32'h5457_4443);
       check_reg(ADDR_PARAMS, PARAMS_VALUE);
-      check_reg(ADDR_CAL_STAT, 32'h0);
+      check_cal_stat_after_reset();
       check_all_rw();
       check_reg(ADDR_APPLY, 32'h0);
       check_reg(ADDR_FRAME_LO, 32'h0);
