@@ -36,7 +36,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - High
      - Collection timeout (CAL_TIMEOUT), the channel is abandoned and
        counted, the rotation moves on.
-     - Not built
+     - engine testbench (silent channel, timeout); top-level test with a
+       silent enabled channel not written yet
    * - R3
      - The late-edge threshold taken from the image distance S. With
        uneven bins S differs from P0 by several taps, and edges near the
@@ -63,8 +64,10 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        next channel's codes land on the old histogram.
      - Medium
      - Every abandon or restart runs the clearing pass before sampling
-       resumes.
-     - Not built
+       resumes, and so does reset. The build pass clears each bin as it
+       reads it.
+     - engine testbench (disable, mode and resolution change, reset in a
+       collection and in a build pass); top-level test not written yet
    * - R6
      - A channel is disabled mid-pulse in TOT mode. Its open record never
        leaves, the group never passes the frame end, and the buffer fills.
@@ -120,7 +123,7 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        target 1.4% of the time.
      - Medium
      - hits_log2 up to 26, 27-bit histogram bins.
-     - Not built
+     - Resolution target run not done yet
    * - R14
      - A gated group sends its frame marker before an edge in the frame's
        last cycle has woken its channel, and the hit is neither sent nor

@@ -9,9 +9,9 @@ the tap positions into calibrated fine times, and sends hit words in frames or
 trigger events on a 64-bit AXI4-Stream. A host configures it over APB4.
 
 This document states what is seen at the ports and registers. It is the
-reference for the transaction-level model and the tests. Triggered readout,
-the code-density engine and the power controller are specified here but are
-not yet in the RTL; the README lists them among the known issues.
+reference for the transaction-level model and the tests. Triggered readout
+and the power controller are specified here but are not yet in the RTL; the
+README lists them among the known issues.
 
 Ports
 -----
@@ -456,12 +456,13 @@ is discarded and not counted.
 Calibration
 -----------
 
-The code-density engine samples one channel at a time, collects exactly
-2^hits_log2 of its codes, builds the table
-F(k) = clamp((2 C_k + h_k) >> (hits_log2 - 11), 1, 4095), where h_k is the
-number of codes k and C_k the number of codes below k, writes it into the
-spare table and swaps it in. No hit is converted with a partly written
-table, and a hit converted before the swap uses the old table.
+The code-density engine calibrates one channel at a time. It counts exactly
+2^N codes of that channel in a histogram of NUM_TAPS bins, N being
+CAL_CTRL.hits_log2, builds the table
+F(k) = clamp((2 C_k + h_k) >> (N - 11), 1, 4095), where h_k is the number of
+codes k and C_k the number of codes below k, writes it into the spare table
+and swaps it in. F is monotonic in k. No hit is converted with a partly
+written table, and a hit converted before the swap uses the old table.
 
 .. list-table::
    :header-rows: 1
@@ -473,15 +474,135 @@ table, and a hit converted before the swap uses the old table.
      - rotates through the enabled channels, one table after every
        2^hits_log2 codes of the sampled channel
    * - FROZEN (1)
-     - keeps every table, no sampling
+     - keeps every table, nothing is counted, written or swapped
    * - BYPASS (2)
-     - every hit leaves RAW with its code
+     - every hit leaves RAW with its code, nothing is counted, written or
+       swapped
 
-A change of resolution clears every table's valid bit and restarts the
-collection. Disabling the channel under calibration abandons its
-collection. A channel that does not deliver its codes within CAL_TIMEOUT x
-4,096 cycles is abandoned too and counted in CAL_STAT, and the rotation
-moves on (CAL_TIMEOUT 0 waits for ever).
+Sampled codes
+~~~~~~~~~~~~~
+
+Codes are sampled at the group's lookup as they are read from the table, so
+a code is sampled whether the channel's table is valid or not. The lookup
+reads one code a cycle, and only one channel is sampled at a time, so at
+most one code is counted per cycle. We sample:
+
+- rising and falling edges alike, in LEAD and LEAD_TRAIL modes;
+- both codes of a TOT hit (a TOT_OVF hit has no trailing code);
+- edges moved back by the late correction, with their corrected code. Their
+  true position is near tap 0, and leaving them out would thin the first
+  bins and shift every entry of the table.
+
+We do not sample hits flagged ENC_ERR, whose code may be wrong, nor hits
+captured while CAL_CTRL.mode was BYPASS, which can still be queued when
+calibration is switched back on. In half resolution only even codes occur,
+so the odd bins stay empty and the formula needs no change.
+
+Engine states
+~~~~~~~~~~~~~
+
+CAL_STAT.state and CAL_STAT.channel are registers of the engine and
+describe the current cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - State
+     - Value
+     - Meaning
+   * - IDLE
+     - 0
+     - no collection: FROZEN, BYPASS or no channel enabled
+   * - CLEAR
+     - 1
+     - the clearing pass writes every bin to zero, NUM_TAPS cycles
+   * - COLLECT
+     - 2
+     - codes of CAL_STAT.channel are counted
+   * - BUILD
+     - 3
+     - the table is built into the spare and swapped in
+
+A code is counted exactly when, in the cycle it is read at the lookup, the
+state is COLLECT, the code belongs to CAL_STAT.channel, and fewer than 2^N
+codes have been counted in this collection. N is the hits_log2 value of
+the cycle before the first COLLECT cycle, so a change of hits_log2 applies
+to the next collection. The cycle that counts the 2^N-th code is the last
+COLLECT cycle, and BUILD follows.
+
+Rotation
+~~~~~~~~
+
+In CONTINUOUS mode the engine starts a collection whenever it is IDLE, ends
+a clearing pass or swaps a table, and some channel is enabled. It takes the
+first enabled channel after the previous one (the last channel calibrated
+or abandoned), wrapping round to the previous one itself when no other is
+enabled. After reset the search starts at channel 0, which is taken if it
+is enabled. With no channel enabled the engine is IDLE and shows the
+previous channel.
+
+The build pass clears every bin it reads, so the next collection begins in
+the cycle after the swap.
+
+Build pass
+~~~~~~~~~~
+
+The pass waits until the last count has been written and the spare table is
+free. It then reads bins 0 to NUM_TAPS - 1, one a cycle, and writes the table
+to the spare four entries a word in increasing address order. The swap
+follows in the cycle after the last write. BUILD lasts NUM_TAPS + 11 cycles,
+and longer only while the spare table is still held after the previous
+swap. The swap sets the channel's valid bit and IRQ_STATUS.TABLE_SWAP.
+
+Abandons
+~~~~~~~~
+
+A collection or a build pass is abandoned on these conditions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Condition
+     - COLLECT
+     - BUILD
+   * - CAL_CTRL.mode leaves CONTINUOUS
+     - abandoned
+     - abandoned
+   * - MODE.res changes
+     - abandoned
+     - abandoned
+   * - the channel under calibration is disabled
+     - abandoned
+     - swapped as normal
+   * - timeout
+     - abandoned
+     - not applied
+
+Counting the first COLLECT cycle of a collection as cycle 0, the timeout
+abandons it in cycle CAL_TIMEOUT x 4,096 unless it has ended before. The
+active CAL_TIMEOUT is compared in every cycle, so lowering it below the time
+already spent abandons the collection at once. CAL_TIMEOUT 0 never times
+out.
+
+An abandon in cycle c raises the abandon count in CAL_STAT by one
+(saturating at 65,535) and leads to no swap. The state is CLEAR from cycle
+c + 1 for NUM_TAPS cycles. The next collection takes the next enabled
+channel after the abandoned one. When an abandon condition meets the 2^N-th
+code in one cycle, the abandon wins. The spare table may be left partly
+written, and the next build writes it again.
+
+A change of MODE.res also clears every table's valid bit, in any state,
+within three cycles of the frame boundary where it becomes active. Hits
+looked up after that leave RAW until their channel has a new table. After
+reset the engine runs the clearing pass, because RAM contents are unknown,
+so CAL_STAT reads 0x100 for the first NUM_TAPS cycles. Leaving FROZEN or
+BYPASS continues the rotation after the previous channel.
+
+A hit captured before a resolution change can still wait in its channel
+FIFO when the new collection starts, if the stream has been stalled for
+longer than the clearing pass, and its code is then sampled.
 
 Power
 -----
@@ -582,7 +703,8 @@ nothing.
    * - 0x058
      - CAL_STAT
      - RO
-     - 5:0 channel under calibration, 9:8 state, 31:16 abandon count
+     - 5:0 channel under calibration, 9:8 state (0 IDLE, 1 CLEAR,
+       2 COLLECT, 3 BUILD, reset 1), 31:16 abandon count, saturating
    * - 0x05C
      - GATED_LO
      - RO

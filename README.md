@@ -20,10 +20,10 @@ registers is `sw/tw_tdc_regs.h`.
  i_tdl_snapshot ─► encoder ─► edge assembler ─► channel FIFO ─┐  x8 a group
                                                                ▼
                                    group arbiter ─► lookup ─► group buffer ─┐  x8 groups
-                                                      ▲                     │
-                                                      │                     ▼
-                                              table store            frame merger
-                                          (65 tables, 1 spare)              │
+                                                     ▲  │                   │
+                                                     │  ▼                   ▼
+                                        table store ◄─ code-density   frame merger
+                                    (65 tables, 1 spare)  engine            │
                                                                             ▼
  APB4 ◄──► registers and counters       coarse timer        formatter, CRC-32 ─► AXI4-Stream
 ```
@@ -47,6 +47,11 @@ registers is `sw/tw_tdc_regs.h`.
 - Table store with one table per channel and a spare, owner registers and a
   guarded swap, and a per-group lookup that converts codes to 12-bit fine
   times (raw codes while a table is not valid or calibration is bypassed).
+- Code-density calibration in the background. One shared histogram of 384
+  bins counts 2^12 to 2^26 codes of one channel at a time, the cumulative
+  table is built into the spare and swapped in, and the rotation moves
+  through the enabled channels. A channel that stays silent is abandoned
+  after a programmable timeout and counted in CAL_STAT.
 - 512-hit group buffers with a time index. Frames of 4,096 cycles close when
   every group has passed their end or 1,024 cycles after it. Late hits are
   counted, never delayed.
@@ -102,10 +107,13 @@ which is listed below. The eight-channel build (`make synth-layout`) has
 
 ## Known issues
 
-- The code-density engine is not built. No table is ever valid, so every
-  hit leaves RAW with its tap code. CAL_CTRL, CAL_TIMEOUT and CAL_STAT have
-  no effect beyond the BYPASS flag. The time-difference resolution and
-  calibration accuracy targets are not measured.
+- The time-difference resolution and calibration accuracy targets are not
+  measured. The top-level tests keep the reset value of hits_log2 (2^16
+  codes), so no table is swapped in during their runs and every hit they
+  check leaves RAW.
+- A hit captured before a resolution change and still queued in its
+  channel FIFO after the clearing pass has ended is sampled by the new
+  collection. It takes a stream stall of hundreds of cycles at the change.
 - Triggered readout is not built. MODE.readout = TRIGGERED, TRIG_LAT and
   TRIG_WIN have no effect and the block keeps sending frames. TRIG_LOST stays
   0. Design review rows R8, R10, R11 and R16 have no test yet.
