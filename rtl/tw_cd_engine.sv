@@ -6,31 +6,31 @@ module tw_cd_engine
     parameter int NUM_GROUPS = 8,  // NUM_CHANNELS / 8, or 1 when fewer than 8 channels
     parameter int NUM_TAPS = 384  // bins built: codes 0 .. NUM_TAPS-1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // active configuration
-    input  cal_mode_e                            i_cal_mode,
-    input  logic      [         HITS_LOG2_W-1:0] i_hits_log2,
-    input  logic      [                    15:0] i_cal_timeout,    // units of 4,096 cycles, 0 never
-    input  logic      [        NUM_CHANNELS-1:0] i_ch_en,
-    input  res_e                                 i_res,
+    input cal_mode_e i_cal_mode,
+    input logic [HITS_LOG2_W-1:0] i_hits_log2,
+    input logic [15:0] i_cal_timeout,  // units of 4,096 cycles, 0 never
+    input logic [NUM_CHANNELS-1:0] i_ch_en,
+    input res_e i_res,
     // lookup snoop, one port per group
-    input  logic      [          NUM_GROUPS-1:0] i_snoop_valid,
-    input  logic      [NUM_GROUPS-1:0][CHAN_W-1:0] i_snoop_channel,
-    input  logic      [NUM_GROUPS-1:0][CODE_W-1:0] i_snoop_code,
+    input logic [NUM_GROUPS-1:0] i_snoop_valid,
+    input logic [NUM_GROUPS-1:0][CHAN_W-1:0] i_snoop_channel,
+    input logic [NUM_GROUPS-1:0][CODE_W-1:0] i_snoop_code,
     // table store engine port
-    output logic                                 o_wr_en,
-    output logic      [        TABLE_ADDR_W-1:0] o_wr_addr,
-    output logic      [        TABLE_DATA_W-1:0] o_wr_data,        // entry 4w+i in bits [12i +: 12]
-    output logic                                 o_swap,
-    output logic      [              CHAN_W-1:0] o_swap_channel,
-    input  logic                                 i_spare_ready,
-    output logic                                 o_invalidate,
+    output logic o_wr_en,
+    output logic [TABLE_ADDR_W-1:0] o_wr_addr,
+    output logic [TABLE_DATA_W-1:0] o_wr_data,  // entry 4w+i in bits [12i +: 12]
+    output logic o_swap,
+    output logic [CHAN_W-1:0] o_swap_channel,
+    input logic i_spare_ready,
+    output logic o_invalidate,
     // status
-    output logic      [              CHAN_W-1:0] o_channel,
-    output logic      [                     1:0] o_state,
-    output logic                                 o_abandon,
-    output logic                                 o_table_swap
+    output logic [CHAN_W-1:0] o_channel,
+    output logic [1:0] o_state,
+    output logic o_abandon,
+    output logic o_table_swap
 );
 
   localparam int BIN_W = $clog2(NUM_TAPS);
@@ -265,7 +265,7 @@ module tw_cd_engine
       search_from_r <= 1'b1;
       abandon_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
+      state_r   <= state_nxt;
       channel_r <= channel_nxt;
       abandon_r <= abandon;
       if (start) begin
@@ -411,20 +411,20 @@ module tw_cd_engine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass1_valid_r <= 1'b0;
-      pass2_valid_r <= 1'b0;
-      pass3_valid_r <= 1'b0;
-      pass4_valid_r <= 1'b0;
-      pass5_valid_r <= 1'b0;
-      word_valid_r <= 1'b0;
+      pass1_valid_r  <= 1'b0;
+      pass2_valid_r  <= 1'b0;
+      pass3_valid_r  <= 1'b0;
+      pass4_valid_r  <= 1'b0;
+      pass5_valid_r  <= 1'b0;
+      word_valid_r   <= 1'b0;
       swap_pending_r <= 1'b0;
     end else if (abandon) begin
-      pass1_valid_r <= 1'b0;
-      pass2_valid_r <= 1'b0;
-      pass3_valid_r <= 1'b0;
-      pass4_valid_r <= 1'b0;
-      pass5_valid_r <= 1'b0;
-      word_valid_r <= 1'b0;
+      pass1_valid_r  <= 1'b0;
+      pass2_valid_r  <= 1'b0;
+      pass3_valid_r  <= 1'b0;
+      pass4_valid_r  <= 1'b0;
+      pass5_valid_r  <= 1'b0;
+      word_valid_r   <= 1'b0;
       swap_pending_r <= 1'b0;
     end else begin
       if (advance) begin

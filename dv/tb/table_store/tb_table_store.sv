@@ -463,8 +463,9 @@ module tb_table_store #(
     if ((snoop_valid[g] !== snoop_expected) ||
         (snoop_expected && ((snoop_channel[g] !== req[g].channel) ||
                             (snoop_code[g] !== req[g].code)))) begin
-      fail($sformatf("group %0d snoop %b, expected %b for the table read", g, snoop_valid[g],
-                     snoop_expected));
+      fail($sformatf(
+           "group %0d snoop %b, expected %b for the table read", g, snoop_valid[g], snoop_expected
+           ));
     end
 
     // table requests
