@@ -604,6 +604,13 @@ A hit captured before a resolution change can still wait in its channel
 FIFO when the new collection starts, if the stream has been stalled for
 longer than the clearing pass, and its code is then sampled.
 
+At the ports of the engine (``tw_cd_engine``), ``o_abandon`` is high in the
+first CLEAR cycle after an abandon, ``o_invalidate`` in the cycle after
+``i_res`` changes, and ``o_swap`` with ``o_table_swap`` in the cycle after
+the last write. While ``i_spare_ready`` is low the build pass holds and
+writes nothing, and it goes on where it stopped when the spare is ready
+again.
+
 Power
 -----
 
