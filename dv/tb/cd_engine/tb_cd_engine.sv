@@ -9,6 +9,7 @@ module tb_cd_engine #(
   localparam int NUM_WORDS = NUM_TAPS / TABLE_LANES;
   localparam int TIMEOUT_UNIT = 4096;
   localparam int REACT_CYCLES = 4;  // latency allowed for a reaction to an input
+  localparam int DRAIN_CYCLES = 8;  // COLLECT after the last code, for the increment pipeline
   localparam int TIMEOUT_SLACK = 16;  // either side of the timeout cycle
   localparam int CLEAR_SLACK = 16;  // cycles a clearing pass may take beyond NUM_TAPS
   localparam int BUILD_SLACK = 64;  // ready cycles a build may take beyond NUM_TAPS
@@ -566,7 +567,7 @@ module tb_cd_engine #(
           codes_refused++;
         end
       end
-      if (ep_count == ep_target && cycle > ep_full_cycle + REACT_CYCLES) begin
+      if (ep_count == ep_target && cycle > ep_full_cycle + DRAIN_CYCLES) begin
         fail($sformatf(
              "still in COLLECT %0d cycles after the last code of %s",
              cycle - ep_full_cycle,
