@@ -116,6 +116,7 @@ module tb_cd_engine #(
   int min_abandons = 0;
   int min_equal_pairs = 0;
   int min_build_waits = 0;
+  longint min_largest_bin = 0;  // a full bin needs HIST_W bits at N 26
   longint max_cycles = 4000000;
 
   initial begin
@@ -147,6 +148,7 @@ module tb_cd_engine #(
     void'($value$plusargs("min_abandons=%d", min_abandons));
     void'($value$plusargs("min_equal_pairs=%d", min_equal_pairs));
     void'($value$plusargs("min_build_waits=%d", min_build_waits));
+    void'($value$plusargs("min_largest_bin=%d", min_largest_bin));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     case (dist_name)
       "uniform": code_dist = DIST_UNIFORM;
@@ -199,7 +201,9 @@ module tb_cd_engine #(
   longint ep_leave;
   int ep_words;
   dist_e ep_dist;
+  dist_e next_dist = DIST_UNIFORM;
   int few_codes[3];
+  int burst_left = 0;
   int unsigned hist[NUM_TAPS];
   int expected_f[NUM_TAPS];
   logic [F_W-1:0] spare_image[NUM_TAPS];
@@ -224,6 +228,8 @@ module tb_cd_engine #(
 
   // COUNTS
   int unsigned swaps_seen = 0;
+  event swap_seen;
+  event abandon_seen;
   int unsigned abandons_seen = 0;
   int unsigned abandons_timeout = 0;
   int unsigned abandons_disable = 0;
@@ -242,6 +248,7 @@ module tb_cd_engine #(
   int unsigned bursts_driven = 0;
   int unsigned equal_pairs = 0;
   int unsigned build_waits = 0;
+  longint largest_bin = 0;
   longint last_code_cycle = -1;
   int last_code = -1;
   int unsigned n_built[HITS_LOG2_MAX+1];
@@ -297,7 +304,16 @@ module tb_cd_engine #(
     );
   endfunction
 
+  // The next collection's codes are drawn from here on, so that it counts
+  // none of an earlier distribution or burst.
+  task automatic pick_distribution();
+    next_dist = (code_dist == DIST_MIX) ? dist_e'($urandom % 5) : code_dist;
+    for (int i = 0; i < 3; i++) few_codes[i] = $urandom % NUM_TAPS;
+    burst_left = 0;
+  endtask
+
   task automatic end_episode();
+    pick_distribution();
     prev_channel = ep_channel;
     active = 0;
     building = 0;
@@ -307,6 +323,7 @@ module tb_cd_engine #(
   endtask
 
   task automatic model_reset();
+    pick_distribution();
     active = 0;
     building = 0;
     prev_channel = -1;
@@ -395,6 +412,7 @@ module tb_cd_engine #(
     end
     if (!monotonic) fail($sformatf("table of %s is not monotonic", episode_text()));
     swaps_seen++;
+    ->swap_seen;
     n_built[ep_n]++;
     hist_clean = 1;
     end_episode();
@@ -415,6 +433,7 @@ module tb_cd_engine #(
            ));
     end
     abandons_seen++;
+    ->abandon_seen;
     if (building) abandons_in_build++;
     if (config_due != 0) abandons_config++;
     else if (en_due != 0) abandons_disable++;
@@ -472,8 +491,7 @@ module tb_cd_engine #(
     en_due = 0;
     config_due = 0;
     for (int k = 0; k < NUM_TAPS; k++) hist[k] = 0;
-    ep_dist = (code_dist == DIST_MIX) ? dist_e'($urandom % 5) : code_dist;
-    for (int i = 0; i < 3; i++) few_codes[i] = $urandom % NUM_TAPS;
+    ep_dist = next_dist;
   endtask
 
   task automatic begin_build();
@@ -489,6 +507,9 @@ module tb_cd_engine #(
     en_due = 0;
     ep_build_ready = 0;
     builds_seen++;
+    for (int k = 0; k < NUM_TAPS; k++) begin
+      if (longint'(hist[k]) > largest_bin) largest_bin = longint'(hist[k]);
+    end
     compute_expected(ep_n);
   endtask
 
@@ -688,6 +709,7 @@ module tb_cd_engine #(
       state_prev = int'(state);
       res_prev   = res;
     end
+    drive_snoops();
   end
 
   // TABLE STORE MODEL
@@ -719,13 +741,12 @@ module tb_cd_engine #(
   end
 
   // SNOOP TRAFFIC
-  int burst_left = 0;
   int burst_code;
 
   function automatic int draw_code();
     int code;
     int other;
-    case (active ? ep_dist : DIST_UNIFORM)
+    case (next_dist)
       DIST_SKEW: begin
         code  = $urandom % NUM_TAPS;
         other = $urandom % NUM_TAPS;
@@ -755,7 +776,9 @@ module tb_cd_engine #(
     return c;
   endfunction
 
-  always @(posedge clk) begin
+  // The monitor calls this after its checks, so a distribution picked at a
+  // swap already applies to the next cycle.
+  task automatic drive_snoops();
     logic [NUM_GROUPS-1:0] valid_next;
     logic [NUM_GROUPS-1:0][CHAN_W-1:0] channel_next;
     logic [NUM_GROUPS-1:0][CODE_W-1:0] code_next;
@@ -810,7 +833,7 @@ module tb_cd_engine #(
     snoop_valid   <= valid_next;
     snoop_channel <= channel_next;
     snoop_code    <= code_next;
-  end
+  endtask
 
   // SEQUENCE HELPERS
   task automatic wait_cycles(int count);
@@ -820,13 +843,15 @@ module tb_cd_engine #(
   task automatic wait_swaps(int count);
     int unsigned target;
     target = swaps_seen + count;
-    while (swaps_seen < target) @(posedge clk);
+    while (swaps_seen < target) @(swap_seen);
+    @(posedge clk);
   endtask
 
   task automatic wait_abandons(int count);
     int unsigned target;
     target = abandons_seen + count;
-    while (abandons_seen < target) @(posedge clk);
+    while (abandons_seen < target) @(abandon_seen);
+    @(posedge clk);
   endtask
 
   // A collection far enough from its start and its end that an input change
@@ -1046,6 +1071,7 @@ module tb_cd_engine #(
   // FROZEN, BYPASS and no enabled channel keep the engine IDLE. Then the
   // rotation starts at the last channel and wraps.
   task automatic run_modes();
+    int unsigned abandons_before;
     logic [NUM_CHANNELS-1:0] some;
     cal_mode <= CAL_FROZEN;
     wait_cycles(NUM_TAPS + 2000);
@@ -1071,6 +1097,22 @@ module tb_cd_engine #(
     some[NUM_CHANNELS-1] = 1'b1;
     ch_en <= some;
     wait_swaps(repeats);
+
+    // resolution and enables changed during a clearing pass
+    wait_mid_collection();
+    abandons_before = abandons_seen;
+    ch_en[ep_channel] <= 1'b0;
+    do @(posedge clk); while (state != STATE_CLEAR);
+    wait_cycles(NUM_TAPS / 4);
+    res   <= (res == RES_FULL) ? RES_HALF : RES_FULL;
+    ch_en <= some;
+    wait_cycles(NUM_TAPS / 4);
+    ch_en[NUM_CHANNELS-1] <= 1'b0;
+    wait_swaps(1);
+    if (abandons_seen != abandons_before + 1) fail("abandons in a clearing pass");
+    ch_en <= some;
+
+    // hits_log2 set while IDLE applies to the next collection
     cal_mode <= CAL_FROZEN;
     wait_cycles(NUM_TAPS + 2 * CLEAR_SLACK + 100);
     expect_idle("FROZEN after tables");
@@ -1078,10 +1120,12 @@ module tb_cd_engine #(
     wait_cycles(100);
     ch_en <= '0;
     cal_mode <= CAL_CONTINUOUS;
+    hits_log2 <= HITS_LOG2_W'(n_first + 1);
     wait_cycles(100);
     expect_idle("all channels disabled");
     ch_en <= some;
     wait_swaps(2);
+    if (n_built[n_first+1] < 2) fail("hits_log2 set while IDLE was not used");
   endtask
 
   // SEQUENCE
@@ -1115,6 +1159,7 @@ module tb_cd_engine #(
              invalidates_seen, invalidates_after_reset, resets_done, clamped_low, clamped_high);
     $display("equal codes counted back to back %0d, BUILD cycles waiting for the spare %0d",
              equal_pairs, build_waits);
+    $display("largest bin at a build %0d", largest_bin);
     for (int n = HITS_LOG2_MIN; n <= HITS_LOG2_MAX; n++) begin
       if (n_built[n] != 0) $display("tables at N %0d: %0d", n, n_built[n]);
     end
@@ -1128,6 +1173,9 @@ module tb_cd_engine #(
     if (equal_pairs < min_equal_pairs) begin
       fail($sformatf(
            "%0d equal codes back to back, expected at least %0d", equal_pairs, min_equal_pairs));
+    end
+    if (largest_bin < min_largest_bin) begin
+      fail($sformatf("largest bin %0d, expected at least %0d", largest_bin, min_largest_bin));
     end
     if (build_waits < min_build_waits) begin
       fail($sformatf(
