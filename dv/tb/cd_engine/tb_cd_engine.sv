@@ -9,8 +9,8 @@ module tb_cd_engine #(
   localparam int NUM_WORDS = NUM_TAPS / TABLE_LANES;
   localparam int TIMEOUT_UNIT = 4096;
   localparam int REACT_CYCLES = 4;  // latency allowed for a reaction to an input
-  localparam int DRAIN_CYCLES = 8;  // COLLECT after the last code, for the increment pipeline
-  localparam int TIMEOUT_SLACK = 16;  // either side of the timeout cycle
+  localparam int TIMEOUT_SLACK = 1;  // either side of the timeout cycle
+  localparam int BUILD_CYCLES = NUM_TAPS + 11;  // BUILD with the spare free throughout
   localparam int CLEAR_SLACK = 16;  // cycles a clearing pass may take beyond NUM_TAPS
   localparam int BUILD_SLACK = 64;  // ready cycles a build may take beyond NUM_TAPS
   localparam int HISTORY = REACT_CYCLES + 1;
@@ -194,7 +194,15 @@ module tb_cd_engine #(
   int ep_n;
   longint ep_target;
   longint ep_count;
-  longint ep_timeout;
+  longint ep_build_start;
+  longint ep_build_waits;
+  longint ep_last_write;
+  bit ep_held_after_write;  // the spare was taken between the last write and the swap
+  bit timeout_reported;
+  longint timeout_changed = -100;
+  logic [15:0] timeout_prev;
+  logic [HITS_LOG2_W-1:0] hits_prev;
+  longint collect_due = 0;
   longint ep_collect_cycles;
   longint ep_full_cycle;
   longint ep_build_ready;
@@ -330,6 +338,7 @@ module tb_cd_engine #(
     hist_clean = 0;
     state_prev = -1;
     clear_due = 0;
+    collect_due = 0;
     en_due = 0;
     config_due = 0;
     ep_leave = 0;
@@ -379,6 +388,8 @@ module tb_cd_engine #(
       spare_image[code] = wr_data[lane*F_W+:F_W];
     end
     ep_words++;
+    ep_last_write = cycle;
+    ep_held_after_write = 0;
   endtask
 
   task automatic check_swap();
@@ -397,7 +408,18 @@ module tb_cd_engine #(
     end
     if (ep_words != NUM_WORDS) begin
       fail($sformatf("swap after %0d of %0d words of %s", ep_words, NUM_WORDS, episode_text()));
+    end else if (cycle != ep_last_write + 1 && !ep_held_after_write) begin
+      fail($sformatf("swap %0d cycles after the last write, expected 1", cycle - ep_last_write));
     end
+    if (ep_build_waits == 0 && cycle - ep_build_start + 1 != BUILD_CYCLES) begin
+      fail($sformatf(
+           "BUILD of %0d cycles with the spare free, expected %0d",
+           cycle - ep_build_start + 1,
+           BUILD_CYCLES
+           ));
+    end
+    if (cal_mode == CAL_CONTINUOUS && ch_en != '0 && mode_history[HISTORY-1] == CAL_CONTINUOUS)
+      collect_due = cycle + 1;
     if (int'(swap_channel) != ep_channel) begin
       fail($sformatf(
            "swap names channel %0d, the table was built for %s", swap_channel, episode_text()));
@@ -425,7 +447,9 @@ module tb_cd_engine #(
            "abandon with no collection or build under way, state %0d, %s", state, inputs_text()));
       return;
     end
-    timed_out = !building && (ep_timeout != 0) && (ep_collect_cycles >= ep_timeout - TIMEOUT_SLACK);
+    timed_out = !building && (cal_timeout != 0) &&
+        (ep_collect_cycles >= longint'(cal_timeout) * TIMEOUT_UNIT - TIMEOUT_SLACK ||
+         cycle - timeout_changed <= REACT_CYCLES);
     if (!timed_out && (cycle - last_cause > REACT_CYCLES + 1) && en_due == 0 && config_due == 0)
     begin
       fail($sformatf(
@@ -440,7 +464,7 @@ module tb_cd_engine #(
     else if (timed_out) abandons_timeout++;
     end_episode();
     hist_clean = 0;
-    if (state != STATE_CLEAR) clear_due = cycle + 2;
+    if (state != STATE_CLEAR) clear_due = cycle + 1;
   endtask
 
   task automatic begin_collection();
@@ -479,10 +503,10 @@ module tb_cd_engine #(
     building = 0;
     hist_clean = 0;
     ep_channel = c;
-    ep_n = int'(hits_log2);
+    ep_n = int'(hits_prev);
     ep_target = longint'(1) << ep_n;
     ep_count = 0;
-    ep_timeout = longint'(cal_timeout) * TIMEOUT_UNIT;
+    timeout_reported = 0;
     ep_collect_cycles = 0;
     ep_full_cycle = 0;
     ep_build_ready = 0;
@@ -505,6 +529,8 @@ module tb_cd_engine #(
     end
     building = 1;
     en_due = 0;
+    ep_build_start = cycle;
+    ep_build_waits = 0;
     ep_build_ready = 0;
     builds_seen++;
     for (int k = 0; k < NUM_TAPS; k++) begin
@@ -539,11 +565,14 @@ module tb_cd_engine #(
   task automatic check_state_change();
     if (int'(state) == state_prev) return;
     if (state_prev == int'(STATE_CLEAR)) begin
-      if (cycle - clear_start < NUM_TAPS) begin
-        fail($sformatf(
-             "clearing pass of %0d cycles, expected at least %0d", cycle - clear_start, NUM_TAPS));
+      if (cycle - clear_start != NUM_TAPS) begin
+        fail($sformatf("clearing pass of %0d cycles, expected %0d", cycle - clear_start, NUM_TAPS));
       end else begin
         hist_clean = 1;
+      end
+      if (state != STATE_COLLECT && en_history[HISTORY-1] != '0 && ch_en != '0 &&
+          mode_history[HISTORY-1] == CAL_CONTINUOUS && cal_mode == CAL_CONTINUOUS) begin
+        fail($sformatf("state %0d after the clearing pass with channels enabled", state));
       end
     end
     if (active && ep_leave == 0 &&
@@ -588,7 +617,7 @@ module tb_cd_engine #(
           codes_refused++;
         end
       end
-      if (ep_count == ep_target && cycle > ep_full_cycle + DRAIN_CYCLES) begin
+      if (ep_count == ep_target && cycle > ep_full_cycle) begin
         fail($sformatf(
              "still in COLLECT %0d cycles after the last code of %s",
              cycle - ep_full_cycle,
@@ -596,10 +625,12 @@ module tb_cd_engine #(
              ));
         ep_full_cycle = cycle;
       end
-      if (ep_timeout != 0 && ep_collect_cycles > ep_timeout + TIMEOUT_SLACK &&
+      if (cal_timeout != 0 && !timeout_reported && cycle - timeout_changed > REACT_CYCLES &&
+          ep_collect_cycles - 1 > longint'(cal_timeout) * TIMEOUT_UNIT + TIMEOUT_SLACK &&
           ep_count < ep_target) begin
-        fail($sformatf("no abandon at the timeout of %0d cycles, %s", ep_timeout, episode_text()));
-        ep_timeout = 0;
+        fail($sformatf(
+             "no abandon at the timeout of %0d x 4096 cycles, %s", cal_timeout, episode_text()));
+        timeout_reported = 1;
       end
     end
     if (state == STATE_BUILD && active && building) begin
@@ -607,7 +638,11 @@ module tb_cd_engine #(
         fail($sformatf("channel changed to %0d during the build of %s", channel, episode_text()));
       end
       if (spare_ready) ep_build_ready++;
-      else build_waits++;
+      else begin
+        build_waits++;
+        ep_build_waits++;
+        if (ep_words == NUM_WORDS) ep_held_after_write = 1;
+      end
       if (ep_build_ready == NUM_TAPS + BUILD_SLACK) begin
         fail($sformatf(
              "build not finished after %0d ready cycles, %0d words written, %s",
@@ -646,6 +681,16 @@ module tb_cd_engine #(
       fail($sformatf("clearing pass longer than %0d cycles", NUM_TAPS + CLEAR_SLACK));
       clear_reported = 1;
     end
+    if (collect_due != 0 && cycle >= collect_due) begin
+      if (state != STATE_COLLECT && ch_en != '0 && cal_mode == CAL_CONTINUOUS) begin
+        fail($sformatf("state %0d in the cycle after a swap with channels enabled", state));
+      end
+      collect_due = 0;
+    end
+    if (state == STATE_IDLE && prev_channel >= 0 && int'(channel) != prev_channel) begin
+      fail($sformatf("IDLE shows channel %0d, the previous channel was %0d", channel, prev_channel
+           ));
+    end
     if (invalidates_due != 0 && cycle > invalidate_deadline) begin
       fail($sformatf("no invalidate after a resolution change (%0d due)", invalidates_due));
       invalidates_due = 0;
@@ -671,6 +716,8 @@ module tb_cd_engine #(
       model_reset();
       since_reset = 0;
       res_prev = res;
+      hits_prev = hits_log2;
+      timeout_prev = cal_timeout;
       for (int h = 0; h < HISTORY; h++) begin
         en_history[h]   = ch_en;
         mode_history[h] = cal_mode;
@@ -684,7 +731,8 @@ module tb_cd_engine #(
       end
       en_history[0]   = ch_en;
       mode_history[0] = cal_mode;
-      if (since_reset == 1) clear_due = cycle + 2;
+      if (since_reset == 1) clear_due = cycle;
+      if (cal_timeout != timeout_prev) timeout_changed = cycle;
 
       if ($isunknown({state, wr_en, swap, table_swap, abandon, invalidate})) begin
         fail("engine control output unknown");
@@ -707,7 +755,9 @@ module tb_cd_engine #(
       check_deadlines();
       if (wr_en && !spare_ready) write_stalls++;
       state_prev = int'(state);
-      res_prev   = res;
+      res_prev = res;
+      hits_prev = hits_log2;
+      timeout_prev = cal_timeout;
     end
     drive_snoops();
   end
@@ -985,6 +1035,17 @@ module tb_cd_engine #(
       if (abandons_timeout == 0) fail("silent channel abandoned but not by the timeout");
       silent[next] = 1'b0;
       @(posedge clk);
+      cal_timeout <= 16'd0;
+      wait_swaps(1);
+
+      // timeout lowered below the time already spent
+      do
+      @(posedge clk);
+      while (!(active && !building && state == STATE_COLLECT &&
+               ep_collect_cycles > TIMEOUT_UNIT + 16 && ep_count + 64 < ep_target));
+      abandons_before = abandons_seen;
+      cal_timeout <= 16'd1;
+      expect_abandon(abandons_before, "timeout lowered below the time spent");
       cal_timeout <= 16'd0;
       wait_swaps(1);
 
