@@ -456,6 +456,13 @@ module tb_cd_engine #(
            "abandon without a cause, %s, building %b, %s", episode_text(), building, inputs_text()
            ));
     end
+    if (state != STATE_CLEAR || state_prev == int'(STATE_CLEAR)) begin
+      fail($sformatf(
+           "abandon pulse in state %0d after state %0d, expected the first CLEAR cycle",
+           state,
+           state_prev
+           ));
+    end
     abandons_seen++;
     ->abandon_seen;
     if (building) abandons_in_build++;
@@ -545,7 +552,7 @@ module tb_cd_engine #(
   task automatic note_causes();
     if (res !== res_prev) begin
       invalidates_due++;
-      invalidate_deadline = cycle + REACT_CYCLES;
+      invalidate_deadline = cycle + 1;
       if (active) begin
         if (config_due == 0) config_due = cycle + REACT_CYCLES;
         last_cause = cycle;
