@@ -79,7 +79,8 @@ commands are described in `tools/README.rst`.
 | `make mutants` | planted faults applied to copies of the tree, see `dv/mutants/` |
 
 Testbenches: `encoder`, `edge_assembler`, `table_store` (also at one group,
-`table_store_one_group`), `group_buffer` and `formatter` test those units
+`table_store_one_group`), `cd_engine` (also at the proof build's size,
+`cd_engine_two_channel`), `group_buffer` and `formatter` test those units
 alone. `tdc8`, `tdc_regs` and `tdc64` test the top level against a
 transaction-level reference model and a delay-line model with uneven bins,
 bubbles, metastable taps and temperature drift, and `tdc2` tests the
