@@ -2,7 +2,8 @@
 module tw_channel #(
     parameter int NUM_TAPS = tw_pkg::NUM_TAPS_MAX
 ) (
-    input  logic                                  i_clk,
+    input  logic                                  i_clk_front,  // the channel's own gated clock
+    input  logic                                  i_clk_fifo,  // the group's gated clock
     input  logic                                  i_rst_n,
     input  logic            [tw_pkg::STAMP_W-1:0] i_count,
     input  logic            [       NUM_TAPS-1:0] i_snapshot,
@@ -13,7 +14,8 @@ module tw_channel #(
     output logic            [ tw_pkg::LOST_INC_W-1:0] o_drop_count,
     output logic                                  o_tot_open,
     output logic            [tw_pkg::STAMP_W-1:0] o_tot_stamp,
-    output logic                                  o_enc_err
+    output logic                                  o_enc_err,
+    output logic                                  o_front_busy
 );
 
   import tw_pkg::*;
@@ -30,7 +32,7 @@ module tw_channel #(
   tw_encoder #(
       .NUM_TAPS(NUM_TAPS)
   ) u_encoder (
-      .i_clk     (i_clk),
+      .i_clk     (i_clk_front),
       .i_rst_n   (i_rst_n),
       .i_snapshot(i_snapshot),
       .i_cfg     (i_cfg),
@@ -40,7 +42,7 @@ module tw_channel #(
 
   // EDGE ASSEMBLY
   tw_edge_assembler u_assembler (
-      .i_clk      (i_clk),
+      .i_clk      (i_clk_front),
       .i_rst_n    (i_rst_n),
       .i_count    (i_count),
       .i_enc      (enc),
@@ -54,8 +56,10 @@ module tw_channel #(
   );
 
   // DERANDOMIZER
+  // The FIFO runs on the group's clock, because the arbiter pops it while the
+  // channel's own clock may be closed.
   tw_chan_fifo u_fifo (
-      .i_clk       (i_clk),
+      .i_clk       (i_clk_fifo),
       .i_rst_n     (i_rst_n),
       .i_wr_valid  (rec_valid),
       .i_wr_rec    (rec),
@@ -69,12 +73,15 @@ module tw_channel #(
   // LOST RECORDS
   assign o_drop_count = fifo_drop + LOST_INC_W'(rec_drop);
 
+  // Records or counts still leaving the front end
+  assign o_front_busy = (rec_valid != '0) || rec_drop || o_enc_err;
+
   // ASSERTIONS
   a_pop_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
+  assert property (@(posedge i_clk_fifo) disable iff (!i_rst_n) i_pop |-> o_head_valid);
   a_fifo_drop_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_drop <= 2'd2);
+  assert property (@(posedge i_clk_fifo) disable iff (!i_rst_n) fifo_drop <= 2'd2);
   a_empty_matches_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_empty |-> !o_head_valid);
+  assert property (@(posedge i_clk_fifo) disable iff (!i_rst_n) fifo_empty |-> !o_head_valid);
 
 endmodule

@@ -6,9 +6,15 @@ module tw_group #(
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
+    input  logic                                             i_test_mode,
     input  logic              [         tw_pkg::COUNT_W-1:0] i_count,
     input  logic              [       CHANNELS*NUM_TAPS-1:0] i_snapshot,
-    input  tw_pkg::fe_cfg_t   [                CHANNELS-1:0] i_fe_cfg,
+    input  logic              [                CHANNELS-1:0] i_activity,
+    // active configuration, shared fields and channel enables
+    input  tw_pkg::fe_cfg_t                                  i_fe_cfg,
+    input  logic              [                CHANNELS-1:0] i_ch_en,
+    input  logic                                             i_idle_gate,
+    input  logic              [          tw_pkg::IDLE_W-1:0] i_idle_cycles,
     // table store
     output tw_pkg::tbl_req_t                                 o_tbl_req,
     input  tw_pkg::tbl_rsp_t                                 i_tbl_rsp,
@@ -19,6 +25,7 @@ module tw_group #(
     // status
     output logic              [CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
     output logic              [                CHANNELS-1:0] o_enc_err,
+    output logic              [                CHANNELS-1:0] o_gated,
     // code-density engine
     output logic                                             o_snoop_valid,
     output logic              [          tw_pkg::CHAN_W-1:0] o_snoop_channel,
@@ -56,23 +63,55 @@ module tw_group #(
 
   assign count16 = i_count[STAMP_W-1:0];
 
+  // POWER CONTROL
+  fe_cfg_t [CHANNELS-1:0] fe_cfg;
+  logic [CHANNELS-1:0] front_busy;
+  logic [CHANNELS-1:0] channel_clk;
+  logic group_clk;
+  logic group_busy;
+  logic buf_write_busy;
+
+  assign group_busy = (head_valid != '0) || arb_valid || lookup_busy || hit_valid || buf_write_busy;
+
+  tw_power_ctrl #(
+      .CHANNELS(CHANNELS)
+  ) u_power (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_mode  (i_test_mode),
+      .i_fe_cfg     (i_fe_cfg),
+      .i_ch_en      (i_ch_en),
+      .i_idle_gate  (i_idle_gate),
+      .i_idle_cycles(i_idle_cycles),
+      .i_activity   (i_activity),
+      .o_fe_cfg     (fe_cfg),
+      .i_tot_open   (tot_open),
+      .i_front_busy (front_busy),
+      .i_group_busy (group_busy),
+      .o_channel_clk(channel_clk),
+      .o_group_clk  (group_clk),
+      .o_gated      (o_gated)
+  );
+
   // CHANNELS
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     tw_channel #(
         .NUM_TAPS(NUM_TAPS)
     ) u_channel (
-        .i_clk       (i_clk),
+        .i_clk_front (channel_clk[channel]),
+        .i_clk_fifo  (group_clk),
         .i_rst_n     (i_rst_n),
         .i_count     (count16),
         .i_snapshot  (i_snapshot[channel*NUM_TAPS+:NUM_TAPS]),
-        .i_cfg       (i_fe_cfg[channel]),
+        .i_cfg       (fe_cfg[channel]),
         .o_head_valid(head_valid[channel]),
         .o_head      (head[channel]),
         .i_pop       (pop[channel]),
         .o_drop_count(drop_count[channel]),
         .o_tot_open  (tot_open[channel]),
         .o_tot_stamp (tot_stamp[channel]),
-        .o_enc_err   (o_enc_err[channel])
+        .o_enc_err   (o_enc_err[channel]),
+        .o_front_busy(front_busy[channel])
     );
 
     assign discard_lost[channel] = discard && (arb_rec.channel == CHAN_W'(FIRST_CHANNEL + channel));
@@ -86,6 +125,7 @@ module tw_group #(
       .FIRST_CHANNEL(FIRST_CHANNEL)
   ) u_arbiter (
       .i_clk         (i_clk),
+      .i_clk_gated   (group_clk),
       .i_rst_n       (i_rst_n),
       .i_count       (count16),
       .i_head_valid  (head_valid),
@@ -109,7 +149,7 @@ module tw_group #(
 
   // LOOKUP
   tw_lookup u_lookup (
-      .i_clk          (i_clk),
+      .i_clk          (group_clk),
       .i_rst_n        (i_rst_n),
       .i_count        (count16),
       .i_rec_valid    (arb_valid && !discard),
@@ -147,11 +187,13 @@ module tw_group #(
   // LATENCY BUFFER
   tw_group_buffer u_buffer (
       .i_clk         (i_clk),
+      .i_clk_write   (group_clk),
       .i_rst_n       (i_rst_n),
       .i_count       (i_count),
       .i_hit_valid   (hit_valid),
       .i_hit         (hit),
       .o_ready       (buf_ready),
+      .o_write_busy  (buf_write_busy),
       .i_oldest_stamp(oldest_r),
       .o_word_valid  (o_word_valid),
       .o_word        (o_word),

@@ -4,6 +4,7 @@ module tw_group_arbiter #(
     parameter int FIRST_CHANNEL = 0
 ) (
     input  logic                                                        i_clk,
+    input  logic                                                        i_clk_gated,
     input  logic                                                        i_rst_n,
     input  logic             [tw_pkg::STAMP_W-1:0]                      i_count,
     input  logic             [       CHANNELS-1:0]                      i_head_valid,
@@ -153,7 +154,9 @@ module tw_group_arbiter #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // Grants, the mask and the output register run on the group's gated clock,
+  // the count copy and the oldest-stamp tree on the free clock.
+  always_ff @(posedge i_clk_gated) begin
     if (!i_rst_n) begin
       priority_mask_r <= '0;
     end else if (grant_any) begin
@@ -177,7 +180,7 @@ module tw_group_arbiter #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk_gated) begin
     if (!i_rst_n) begin
       rec_valid_r <= 1'b0;
     end else if (out_free) begin
@@ -185,7 +188,7 @@ module tw_group_arbiter #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk_gated) begin
     if (grant_any) begin
       rec_r <= rec_nxt;
     end
@@ -301,13 +304,13 @@ module tw_group_arbiter #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == i_count);
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) $onehot0(grant));
 
   a_pop_needs_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
 
   a_no_grant_of_aged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & aged) == '0);
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (grant & aged) == '0);
 
   a_aged_by_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aged == (i_head_valid & age_reached(
@@ -315,16 +318,16 @@ module tw_group_arbiter #(
   )));
 
   a_rec_held_until_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n)
     o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
       o_rec
   ));
 
   a_grant_only_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> out_free);
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) grant_any |-> out_free);
 
   a_grant_when_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (request != '0) && out_free |-> grant_any);
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (request != '0) && out_free |-> grant_any);
 
   a_oldest_behind_front_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,6 +6,7 @@ module tw_group_buffer #(
     parameter int QUEUE_DEPTH = 8
 ) (
     input  logic                                    i_clk,
+    input  logic                                    i_clk_write,  // the group's gated clock
     input  logic                                    i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The frame number above the 20-bit buffer stamp plays no part here.
@@ -14,6 +15,7 @@ module tw_group_buffer #(
     input  logic                                    i_hit_valid,
     input  tw_pkg::conv_hit_t                       i_hit,
     output logic                                    o_ready,
+    output logic                                    o_write_busy,
     input  logic              [tw_pkg::STAMP_W-1:0] i_oldest_stamp,
     output logic                                    o_word_valid,
     output tw_pkg::grp_word_t                       o_word,
@@ -81,6 +83,9 @@ module tw_group_buffer #(
   endfunction
 
   // INPUT STAGE
+  // The hit and the write pointer run on the group's gated clock. The count
+  // and the oldest stamp keep the free clock, because the time index and
+  // span completion go on while the group is closed.
   logic                            in_valid_r;
   tw_pkg::conv_hit_t               in_hit_r;
   stamp_t                          in_count_r;
@@ -88,21 +93,29 @@ module tw_group_buffer #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_valid_r  <= 1'b0;
       in_count_r  <= '0;
       in_oldest_r <= '0;
     end else begin
-      in_valid_r  <= i_hit_valid;
       in_count_r  <= i_count[STAMP_W-1:0];
       in_oldest_r <= i_oldest_stamp;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk_write) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_hit_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk_write) begin
     if (i_hit_valid) begin
       in_hit_r <= i_hit;
     end
   end
+
+  assign o_write_busy = in_valid_r;
 
   // WRITE STAGE
   ptr_t             wr_ptr_r;
@@ -125,7 +138,7 @@ module tw_group_buffer #(
     write_data.width = in_hit_r.width;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk_write) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
     end else if (write_en) begin

@@ -47,6 +47,9 @@ package tw_pkg;
   // FIFO write.
   localparam int FE_LATENCY = SNAP_TO_CYCLE + ENC_LATENCY + ASM_LATENCY + 2;
 
+  // POWER CONTROL
+  localparam int IDLE_W = 16;  // PWR_CTRL.idle_cycles
+
   // DERANDOMIZER AND GROUP BUFFER
   localparam int FIFO_DEPTH = 8;
   localparam int BUF_DEPTH = 512;

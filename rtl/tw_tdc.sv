@@ -37,7 +37,6 @@ module tw_tdc #(
   localparam int GROUP_SIZE = (NUM_CHANNELS < GROUP_CHANNELS) ? NUM_CHANNELS : GROUP_CHANNELS;
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_SIZE;
   localparam int LOSS_SUM_W = $clog2(NUM_CHANNELS * (2 ** LOST_W - 1) + 1);
-  localparam int CFG_DELAY = SNAP_TO_CYCLE;
 
   // TIME BASE
   logic [COUNT_W-1:0] count;
@@ -55,6 +54,7 @@ module tw_tdc #(
   logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc;
   logic [NUM_CHANNELS-1:0] enc_err;
   logic trig_seen;
+  logic [NUM_CHANNELS-1:0] gated;
 
   tw_apb_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -83,7 +83,7 @@ module tw_tdc #(
       .i_cal_state   ('0),
       .i_cal_abandon (1'b0),
       .i_table_swap  (1'b0),
-      .i_gated       ('0),
+      .i_gated       (gated),
       .o_irq         (o_irq)
   );
 
@@ -94,32 +94,18 @@ module tw_tdc #(
   assign o_tdl_half_res = (cfg.res == RES_HALF);
 
   // FRONT-END CONFIGURATION
-  // The snapshot on the port shows edges of the cycle SNAP_TO_CYCLE back, so
-  // the configuration is delayed to match and travels with it from here on.
-  fe_cfg_t [NUM_CHANNELS-1:0] fe_cfg_now;
-  fe_cfg_t [CFG_DELAY-1:0][NUM_CHANNELS-1:0] fe_cfg_r;
+  // Each group delays the shared fields once and the enables per channel, so
+  // that the configuration travels with the snapshots.
+  fe_cfg_t fe_cfg;
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_fe_cfg
-    assign fe_cfg_now[channel] = '{
-            enable: cfg.ch_en[channel],
-            edge_mode: cfg.edge_mode,
-            res: cfg.res,
-            bypass: (cfg.cal_mode == CAL_BYPASS),
-            tot_max: cfg.tot_max,
-            tdl_span: cfg.tdl_span
-        };
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fe_cfg_r <= '0;
-    end else begin
-      fe_cfg_r[0] <= fe_cfg_now;
-      for (int stage = 1; stage < CFG_DELAY; stage++) begin
-        fe_cfg_r[stage] <= fe_cfg_r[stage-1];
-      end
-    end
-  end
+  assign fe_cfg = '{
+          enable: 1'b0,
+          edge_mode: cfg.edge_mode,
+          res: cfg.res,
+          bypass: (cfg.cal_mode == CAL_BYPASS),
+          tot_max: cfg.tot_max,
+          tdl_span: cfg.tdl_span
+      };
 
   // GROUPS
   tbl_req_t [NUM_GROUPS-1:0] tbl_req;
@@ -142,9 +128,14 @@ module tw_tdc #(
     ) u_group (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
+        .i_test_mode    (i_test_mode),
         .i_count        (count),
         .i_snapshot     (i_tdl_snapshot[FIRST*NUM_TAPS+:GROUP_SIZE*NUM_TAPS]),
-        .i_fe_cfg       (fe_cfg_r[CFG_DELAY-1][FIRST+:GROUP_SIZE]),
+        .i_activity     (i_tdl_activity[FIRST+:GROUP_SIZE]),
+        .i_fe_cfg       (fe_cfg),
+        .i_ch_en        (cfg.ch_en[FIRST+:GROUP_SIZE]),
+        .i_idle_gate    (cfg.idle_gate),
+        .i_idle_cycles  (cfg.idle_cycles),
         .o_tbl_req      (tbl_req[group]),
         .i_tbl_rsp      (tbl_rsp[group]),
         .o_word_valid   (grp_valid[group]),
@@ -152,6 +143,7 @@ module tw_tdc #(
         .i_word_ready   (grp_ready[group]),
         .o_lost_inc     (group_lost[FIRST+:GROUP_SIZE]),
         .o_enc_err      (enc_err[FIRST+:GROUP_SIZE]),
+        .o_gated        (gated[FIRST+:GROUP_SIZE]),
         .o_snoop_valid  (snoop_valid[group]),
         .o_snoop_channel(snoop_channel[group]),
         .o_snoop_code   (snoop_code[group])
@@ -256,9 +248,8 @@ module tw_tdc #(
 
   assign trig_seen = trigger_sync & ~trigger_sync_r;
 
-  // UNUSED UNTIL THE POWER CONTROLLER AND ENGINE ARE BUILT
+  // UNUSED UNTIL THE ENGINE IS BUILT
   logic unused;
-  assign unused = ^{i_test_mode, i_tdl_activity, spare_ready, table_valid, snoop_valid,
-                    snoop_channel, snoop_code, cfg};
+  assign unused = ^{spare_ready, table_valid, snoop_valid, snoop_channel, snoop_code, cfg};
 
 endmodule

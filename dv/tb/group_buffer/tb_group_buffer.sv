@@ -41,11 +41,13 @@ module tb_group_buffer;
 
   tw_group_buffer u_dut (
       .i_clk         (clk),
+      .i_clk_write   (clk),
       .i_rst_n       (rst_n),
       .i_count       (count),
       .i_hit_valid   (hit_valid),
       .i_hit         (hit),
       .o_ready       (ready),
+      .o_write_busy  (),
       .i_oldest_stamp(oldest_stamp),
       .o_word_valid  (word_valid),
       .o_word        (word),
