@@ -1,0 +1,2 @@
+rtl/tw_clock_gate.sv
+dv/tb/clock_gate/tb_clock_gate.sv
