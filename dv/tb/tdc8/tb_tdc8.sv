@@ -16,6 +16,8 @@ module tb_tdc8;
   localparam logic [11:0] TOT_MAX = 12'h01C;
   localparam logic [11:0] TDL_SPAN = 12'h020;
   localparam logic [11:0] APPLY = 12'h024;
+  localparam logic [11:0] PWR_CTRL = 12'h040;
+  localparam logic [11:0] GATED_LO = 12'h05C;
   localparam logic [11:0] ENC_ERR = 12'h064;
   localparam logic [11:0] STAT_LOST = 12'h100;
 
@@ -93,6 +95,91 @@ module tb_tdc8;
     $error("TB %s", text);
   endfunction
 
+  // CLOCK GATING
+  // Idle gating can be switched on for any test by plusargs. The gated
+  // channels are predicted by the rule of the specification, from the
+  // activity flags on the port and the configuration, and compared with
+  // GATED_LO. Channels in TOT mode are not predicted, because an open pulse
+  // keeps them awake.
+  localparam int GATE_DRAIN = 6;  // smallest idle count, cycles
+  bit idle_gate;
+  int idle_cycles = 64;
+  longint last_wake[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] gated_expected[longint];
+  logic [NUM_CHANNELS-1:0] gated_checkable[longint];
+  int gated_reads;
+  bit gated_polling;  // module variables, so that the polling thread sees them change
+  bit gated_poll_done;
+  int gated_seen[NUM_CHANNELS];
+  int open_seen[NUM_CHANNELS];
+
+  function automatic bit front_cfg_differs(tw_cfg first, tw_cfg second);
+    return first.edge_mode != second.edge_mode || first.half != second.half ||
+        first.tot_max != second.tot_max || first.tdl_span != second.tdl_span ||
+        ((first.cal_mode == 2) != (second.cal_mode == 2));
+  endfunction
+
+  // Prediction for cycle n, made on its falling edge. A wake-up in cycle n
+  // (activity for an enabled snapshot, or a configuration change that reaches
+  // the port with the snapshot of cycle n + 1) acts from cycle n + 1.
+  function automatic void note_power(longint cycle);
+    tw_cfg now = model.cfg_at(cycle);
+    tw_cfg on_port = model.cfg_at(cycle - 3);
+    tw_cfg announced = model.cfg_at(cycle - 2);
+    bit shared_change = front_cfg_differs(on_port, announced) || cycle == 2;
+    logic [NUM_CHANNELS-1:0] expected;
+    logic [NUM_CHANNELS-1:0] checkable;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      bit enabled = on_port.ch_en[channel];
+      int limit = GATE_DRAIN;
+      tw_cfg at_wake = model.cfg_at(last_wake[channel]);
+      if (enabled && now.idle_cycles > limit) limit = now.idle_cycles;
+      expected[channel] = (!enabled || now.idle_gate) && (cycle >= last_wake[channel] + 3 + limit);
+      // A closed gate ignores later PWR_CTRL changes, which the rule does not
+      // cover, so only a disabled channel is predicted across such a change.
+      checkable[channel] = on_port.edge_mode != 2 && at_wake.edge_mode != 2 && (!enabled ||
+          (at_wake.idle_gate == now.idle_gate && at_wake.idle_cycles == now.idle_cycles));
+      if ((tdl_activity[channel] && announced.ch_en[channel]) ||
+          (announced.ch_en[channel] != on_port.ch_en[channel]) || shared_change) begin
+        last_wake[channel] = cycle;
+      end
+    end
+    gated_expected[cycle]  = expected;
+    gated_checkable[cycle] = checkable;
+    if (gated_expected.exists(cycle - 64)) begin
+      gated_expected.delete(cycle - 64);
+      gated_checkable.delete(cycle - 64);
+    end
+  endfunction
+
+  // A read whose first access cycle is r shows the gates of cycle r - 1.
+  task automatic check_gated();
+    logic [31:0] value;
+    longint shown;
+    read_reg(GATED_LO, value);
+    shown = count - 3;
+    if (!gated_expected.exists(shown)) begin
+      fail($sformatf("no gating prediction for cycle %0d", shown));
+      return;
+    end
+    gated_reads++;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!gated_checkable[shown][channel]) continue;
+      if (value[channel]) gated_seen[channel]++;
+      else open_seen[channel]++;
+      if (value[channel] !== gated_expected[shown][channel]) begin
+        fail($sformatf(
+             "GATED_LO bit %0d reads %b for cycle %0d, expected %b (last wake-up %0d)",
+             channel,
+             value[channel],
+             shown,
+             gated_expected[shown][channel],
+             last_wake[channel]
+             ));
+      end
+    end
+  endtask
+
   // DELAY-LINE DRIVER
   // Every falling edge: record the line controls of this cycle, sample its
   // snapshot, put the snapshot of three cycles back on the port and feed the
@@ -106,6 +193,7 @@ module tb_tdc8;
         tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = line.snapshot_of(count - 3, channel);
         tdl_activity[channel] = line.activity_of(count - 2, channel);
       end
+      note_power(count);
       while (line.seen_queue.size() > 0) model.process_edge(line.seen_queue.pop_front());
       model.tick(count - 1);
       if (tdl_enable !== cfg.ch_en[NUM_CHANNELS-1:0] || tdl_half_res !== cfg.half) begin
@@ -124,6 +212,9 @@ module tb_tdc8;
     end else begin
       tdl_snapshot = '0;
       tdl_activity = '0;
+      foreach (last_wake[channel]) last_wake[channel] = -1_000_000;
+      gated_expected.delete();
+      gated_checkable.delete();
     end
   end
 
@@ -167,6 +258,7 @@ module tb_tdc8;
 
   // Writes the A registers and APPLY; they act from the next boundary
   task automatic configure(logic [7:0] channels, int edge_mode, bit half);
+    if (idle_gate) write_reg(PWR_CTRL, {8'd0, 16'(idle_cycles), 8'd1});
     write_reg(CH_EN_LO, 32'(channels));
     write_reg(MODE, {23'd0, half, 2'd0, 2'(edge_mode), 4'd0});
     write_reg(APPLY, 32'd1);
@@ -230,6 +322,15 @@ module tb_tdc8;
              ));
       end
     end
+    // GATES
+    check_gated();
+    foreach (gated_seen[channel]) begin
+      if (gated_seen[channel] + open_seen[channel] > 0) begin
+        $display("RESULT channel %0d: %0d GATED reads set, %0d clear", channel, gated_seen[channel],
+                 open_seen[channel]);
+      end
+    end
+
     $display(
         "RESULT test=%s frames=%0d hits_expected=%0d matched=%0d missing=%0d stat_lost=%0d enc_err=%0d",
         test_name, stream.frames.size(), board.matched + board.missing + board.unchecked,
@@ -475,6 +576,67 @@ module tb_tdc8;
       void'(gen.pulse_at_code(channel, frame_start(4) + 1040, 279, 5.0 * PERIOD_PS));
     end
     finish(5, model.epoch);
+  endtask
+
+  // Idle gating with sparse pulses while GATED_LO is polled. A first pulse
+  // on a channel fixes its last wake-up, and a second one is placed so that
+  // its activity flag meets the first gated cycle, or cycles around it.
+  task automatic test_idle_gate();
+    logic [7:0] enabled = 8'h3F;
+    int offsets[$] = '{-2, -1, 0, 1, 2, 6};
+    int limit;
+    board.expect_no_loss = 1'b1;
+    trailer_limit = 64;
+    idle_gate = 1'b1;
+    limit = (idle_cycles > GATE_DRAIN) ? idle_cycles : GATE_DRAIN;
+    configure(enabled, 1, 1'b0);
+    warm_up(enabled, frame_start(1) + 100);
+    wait_count(frame_start(1) + 1200);
+
+    gated_polling   = 1'b1;
+    gated_poll_done = 1'b0;
+    fork
+      begin
+        while (gated_polling) check_gated();
+        gated_poll_done = 1'b1;
+      end
+    join_none
+
+    foreach (offsets[i]) begin
+      for (int channel = 0; channel < 6; channel++) begin
+        longint first_pulse = count + 5;
+        longint edge_cycle;
+        if (!gen.pulse_at_code(channel, first_pulse, $urandom_range(200, 8), 3.0 * PERIOD_PS))
+          fail($sformatf("channel %0d: no room for a pulse at %0d", channel, first_pulse));
+        wait_count(first_pulse + 12);
+        edge_cycle = last_wake[channel] + 3 + limit - 2 + offsets[i];
+        if (edge_cycle <= count + 1) begin
+          fail($sformatf("channel %0d: pulse for cycle %0d placed too late", channel, edge_cycle));
+          continue;
+        end
+        if (!gen.pulse_at_code(channel, edge_cycle, $urandom_range(200, 8), 3.0 * PERIOD_PS))
+          fail($sformatf("channel %0d: no room for a pulse at %0d", channel, edge_cycle));
+        wait_count(edge_cycle + 20);
+      end
+    end
+
+    // Sparse random pulses and edges at the frame end
+    sprinkle(enabled, count + 200, frame_start(3) - 100, 6, 2000.0);
+    for (int channel = 0; channel < 6; channel++) begin
+      void'(gen.pulse_at_code(channel, frame_start(3) - 1, 150 + channel, 2.0 * PERIOD_PS));
+    end
+    wait_count(frame_start(3) + 200);
+    gated_polling = 1'b0;
+    wait (gated_poll_done);
+
+    for (int channel = 0; channel < 6; channel++) begin
+      if (gated_seen[channel] == 0 || open_seen[channel] == 0) begin
+        fail($sformatf("channel %0d: %0d reads gated, %0d open", channel, gated_seen[channel],
+                       open_seen[channel]));
+      end
+    end
+    if (gated_seen[7] == 0) fail("disabled channel 7 never read gated");
+    finish(4, model.epoch);
   endtask
 
   task automatic test_gated_groups();
@@ -919,6 +1081,7 @@ module tb_tdc8;
       "mode_change": test_mode_change();
       "span_mismatch": test_span_mismatch();
       "gated_groups": test_gated_groups();
+      "idle_gate": test_idle_gate();
       "backpressure": test_backpressure();
       "reset_traffic": test_reset_traffic();
       "bubbles_drift": test_bubbles_drift();
@@ -933,6 +1096,9 @@ module tb_tdc8;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    void'($value$plusargs("IDLE_GATE=%d", idle_gate));
+    void'($value$plusargs("IDLE_CYCLES=%d", idle_cycles));
+    foreach (last_wake[channel]) last_wake[channel] = -1_000_000;
     bfm = new(apb);
     sink = new(axis);
     stream = new(sink);
