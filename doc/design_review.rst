@@ -29,7 +29,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        ungated clock and use the time itself as a bound, so an empty group
        marks each frame a fixed few cycles after its end.
      - tdc8 gated_groups (every trailer within 64 cycles of its frame end, 26
-       measured); group_buffer empty; clock gating not built
+       measured); group_buffer empty; tdc8 idle_gate and idle_gate_short
+       (the group gate closes between sparse pulses, trailers within 64
+       cycles)
    * - R2
      - Continuous calibration reaches an enabled channel with no hits and
        waits for ever, so no other table is refreshed.
@@ -113,8 +115,11 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        clocked, since the encoders are a quarter of the flops.
      - High
      - Register banks load only when written, the encoder keeps its
-       even/odd split, and half resolution holds the odd half.
-     - Power runs not done yet
+       even/odd split, and half resolution holds the odd half. Idle
+       channels and groups are clock-gated through the gate wrapper.
+     - clock_gate (gate behaviour in both simulators); tdc8 idle_gate and
+       the ``*_idle`` runs (gating leaves the stream unchanged); power
+       target runs not done yet
    * - R13
      - The mean offset of two tables at 2^24 codes misses the one-LSB
        target 1.4% of the time.
@@ -130,8 +135,10 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        latency from the macro's sampling, whatever the gates do, so a
        group never marks a frame before the latest hit of that frame has
        reached its FIFO.
-     - tdc8 frame_edges (hits in the last cycle of a frame); clock gating
-       not built
+     - tdc8 frame_edges and frame_edges_idle (hits in the last cycle of a
+       frame, the second with idle gating); tdc8 idle_gate (activity in the
+       first closed cycle and the cycles around it, and pulses in the last
+       cycle of a frame)
    * - R15
      - A channel is disabled and enabled again, its P0 restarts from a
        TDL_SPAN that is 12 taps short, and 4% of its hits are moved to the

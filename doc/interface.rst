@@ -9,9 +9,9 @@ the tap positions into calibrated fine times, and sends hit words in frames or
 trigger events on a 64-bit AXI4-Stream. A host configures it over APB4.
 
 This document states what is seen at the ports and registers. It is the
-reference for the transaction-level model and the tests. Triggered readout,
-the code-density engine and the power controller are specified here but are
-not yet in the RTL; the README lists them among the known issues.
+reference for the transaction-level model and the tests. Triggered readout
+and the code-density engine are specified here but are not yet in the RTL;
+the README lists them among the known issues.
 
 Ports
 -----
@@ -488,11 +488,83 @@ Power
 
 ``o_tdl_enable`` follows the active CH_EN bits and ``o_tdl_half_res`` the
 active MODE.res, both changing at the frame boundary where the new
-configuration becomes active. With PWR_CTRL.idle_gate set, a channel's
-clock is gated after idle_cycles cycles without activity and with nothing
-in flight, and ``i_tdl_activity`` opens it again in time for its snapshot,
-so a gated channel never drops an edge. ``i_test_mode`` forces every gate
-open. Gating never changes the stream.
+configuration becomes active.
+
+Every channel and every group has its own clock gate. A channel's gate
+clocks its encoder and edge assembler. A group's gate clocks the group's
+channel FIFOs, the arbiter's grant and output register, the lookup, and the
+input stage and write pointer of the group buffer. The coarse timer, the
+registers, span completion, the time index, the buffer scans, the merger,
+the formatter and the table store keep the free clock, so a group whose
+gate is closed still passes every frame end on time.
+
+Gating never changes the stream. With any PWR_CTRL setting the block sends
+the same words, and counts the same losses and encoder errors, as with every
+gate open.
+
+Channel gate
+~~~~~~~~~~~~
+
+A channel wakes up in cycle n when ``i_tdl_activity`` is high in cycle n for
+a snapshot the channel is enabled for (the snapshot then on the port in
+cycle n + 1). Its gate is open in cycle n + 1, so the announced snapshot is
+captured. The activity flag of a snapshot the channel is disabled for is
+ignored. A change of the channel's front-end configuration (its CH_EN bit,
+MODE.edges, MODE.res, TOT_MAX, TDL_SPAN, or whether CAL_CTRL.mode is BYPASS)
+that becomes active at boundary B wakes the channel in cycle B + 2, when the
+first snapshot under the new configuration is announced. Reset counts as
+such a change at cycle 0.
+
+A snapshot is in flight from its capture until its records are in the
+channel FIFO. The front end is D = 6 stages deep (three in the encoder and
+three in the edge assembler), so the last snapshot that showed activity and
+the quiet one after it have left it D cycles after the first of them was
+captured. An open TOT pulse is in flight until its record has left the
+assembler. No gate closes with anything in flight.
+
+With a the cycle of the channel's last wake-up, its gate is closed as
+follows. "Enabled" is the channel's CH_EN bit in the configuration of the
+snapshot on the port, and the PWR_CTRL fields are those active in the cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Channel
+     - Gate closed from cycle
+   * - enabled, idle_gate set, no open TOT pulse
+     - a + 3 + max(idle_cycles, D)
+   * - enabled, idle_gate clear
+     - never
+   * - disabled
+     - a + 3 + D, whatever idle_gate says
+
+The gate thus stays open for max(idle_cycles, D) + 1 cycles after the last
+announced snapshot is captured. While a TOT pulse is open the gate stays
+open, and it closes at the earliest two cycles after the pulse's record has
+left the assembler. A closed gate stays closed until the next wake-up, also when
+PWR_CTRL changes meanwhile. Only clearing idle_gate opens the gates of the
+enabled channels, from the cycle after the boundary where it becomes active.
+After reset every channel is disabled and its gate is closed from cycle 11.
+
+Bit c of GATED_LO or GATED_HI is set in a read whose first access cycle is r
+exactly when channel c's gate was closed in cycle r - 1. A wake-up in cycle
+n therefore clears the bit for reads from cycle n + 2 on.
+
+Group gate
+~~~~~~~~~~
+
+A group's gate is open in every cycle in which the gate of any of its
+channels is open, and while its FIFOs, arbiter, lookup or buffer input hold
+a record or hit. It closes in the first cycle in which all of these are
+empty and every channel gate of the group is closed. No register shows it.
+
+Test mode and reset
+~~~~~~~~~~~~~~~~~~~
+
+While ``i_test_mode`` is high every gate is open and GATED_LO and GATED_HI
+read 0. While ``i_rst_n`` is low every gate is open too, because the reset
+is synchronous and must reach every gated register.
 
 Registers
 ---------
@@ -623,7 +695,7 @@ given. Read-write registers read back the written value, not the active
 one. The reserved value 3 of MODE.edges and CAL_CTRL.mode is stored as 0.
 CH_EN bits of channels the build does not have read as 0. TRIG_COUNT counts
 rising edges of ``i_trigger`` in either readout mode. GATED_LO and GATED_HI
-read 0 until the power controller is built.
+follow the rules of section Power.
 
 An event in cycle c is seen by a read whose first access cycle is c + 2 or
 later (c + 3 for ENC_ERR). An event in the cycle of a clearing write is

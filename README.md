@@ -54,6 +54,13 @@ registers is `sw/tw_tdc_regs.h`.
   count and CRC-32, and a registered skid buffer on the stream.
 - APB4 register block with shadow configuration applied at frame
   boundaries, per-channel lost-hit counters and an interrupt.
+- Clock gating per channel and per group, all through the one clock gate
+  wrapper. A channel's gate opens on the delay line's activity flag in time
+  for the snapshot it announces, and closes after PWR_CTRL.idle_cycles quiet
+  cycles once its front end has drained. Disabled channels close once
+  drained, and a group closes when its channels are closed and its FIFOs,
+  lookup and buffer input are empty. GATED_LO/HI show the closed channels.
+  Span completion, the time index and frame sequencing keep the free clock.
 
 ## Building and testing
 
@@ -75,11 +82,14 @@ commands are described in `tools/README.rst`.
 
 Testbenches: `encoder`, `edge_assembler`, `table_store` (also at one group,
 `table_store_one_group`), `group_buffer` and `formatter` test those units
-alone. `tdc8`, `tdc_regs` and `tdc64` test the top level against a
+alone, and `clock_gate` checks the gate wrapper with gated and free registers
+exchanging data on the same edge. `tdc8`, `tdc_regs` and `tdc64` test the top level against a
 transaction-level reference model and a delay-line model with uneven bins,
 bubbles, metastable taps and temperature drift, and `tdc2` tests the
-two-channel, 16-tap proof build. `reg_header` checks the C header against
-the register package.
+two-channel, 16-tap proof build. The `tdc8` runs named `*_idle` and
+`idle_gate*` repeat top-level tests with idle gating on and poll GATED_LO
+against the gating rule of the specification. `reg_header` checks the C
+header against the register package.
 
 ## Measured results
 
@@ -109,11 +119,13 @@ which is listed below. The eight-channel build (`make synth-layout`) has
 - Triggered readout is not built. MODE.readout = TRIGGERED, TRIG_LAT and
   TRIG_WIN have no effect and the block keeps sending frames. TRIG_LOST stays
   0. Design review rows R8, R10, R11 and R16 have no test yet.
-- The power controller is not built. No clock is gated, `i_tdl_activity`
-  and `i_test_mode` are unused, PWR_CTRL has no effect and GATED_LO/HI read
-  0. The power targets are not measured. The encoder keeps its even/odd
-  split only through its first stage, so half resolution still clocks about
-  170 flops per channel that it could hold.
+- The power targets are not measured, and no power run has been made with
+  the clock gates. The encoder keeps its even/odd split only through its
+  first stage, so half resolution still clocks about 170 flops per channel
+  that it could hold.
+- Synthesis and timing have not been rerun since the clock gates went in.
+  The gated clocks come from ICG cells, and the clock tree and gate enable
+  timing are unchecked.
 - Timing is not met by ideal clocks before repair. After two rounds of
   restructuring (edge assembler output stage and classification loop, group
   arbiter, lookup accept, CRC) the worst slack of `make synth` is -46.0 ps,
