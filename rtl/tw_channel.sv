@@ -2,20 +2,20 @@
 module tw_channel #(
     parameter int NUM_TAPS = tw_pkg::NUM_TAPS_MAX
 ) (
-    input  logic                                  i_clk_front,  // the channel's own gated clock
-    input  logic                                  i_clk_fifo,  // the group's gated clock
-    input  logic                                  i_rst_n,
-    input  logic            [tw_pkg::STAMP_W-1:0] i_count,
-    input  logic            [       NUM_TAPS-1:0] i_snapshot,
-    input  tw_pkg::fe_cfg_t                       i_cfg,
-    output logic                                  o_head_valid,
-    output tw_pkg::fe_rec_t                       o_head,
-    input  logic                                  i_pop,
-    output logic            [ tw_pkg::LOST_INC_W-1:0] o_drop_count,
-    output logic                                  o_tot_open,
-    output logic            [tw_pkg::STAMP_W-1:0] o_tot_stamp,
-    output logic                                  o_enc_err,
-    output logic                                  o_front_busy
+    input  logic                                     i_clk_front,   // the channel's own gated clock
+    input  logic                                     i_clk_fifo,    // the group's gated clock
+    input  logic                                     i_rst_n,
+    input  logic            [   tw_pkg::STAMP_W-1:0] i_count,
+    input  logic            [          NUM_TAPS-1:0] i_snapshot,
+    input  tw_pkg::fe_cfg_t                          i_cfg,
+    output logic                                     o_head_valid,
+    output tw_pkg::fe_rec_t                          o_head,
+    input  logic                                     i_pop,
+    output logic            [tw_pkg::LOST_INC_W-1:0] o_drop_count,
+    output logic                                     o_tot_open,
+    output logic            [   tw_pkg::STAMP_W-1:0] o_tot_stamp,
+    output logic                                     o_enc_err,
+    output logic                                     o_front_busy
 );
 
   import tw_pkg::*;

@@ -6,7 +6,7 @@ module tw_group_buffer #(
     parameter int QUEUE_DEPTH = 8
 ) (
     input  logic                                    i_clk,
-    input  logic                                    i_clk_write,  // the group's gated clock
+    input  logic                                    i_clk_write,     // the group's gated clock
     input  logic                                    i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The frame number above the 20-bit buffer stamp plays no part here.

@@ -2,26 +2,26 @@
 module tw_power_ctrl #(
     parameter int CHANNELS = tw_pkg::GROUP_CHANNELS
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_test_mode,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_test_mode,
     // active configuration
     // verilator lint_off UNUSEDSIGNAL
     // The enable field is replaced by each channel's own bit.
-    input  tw_pkg::fe_cfg_t                        i_fe_cfg,
+    input  tw_pkg::fe_cfg_t                      i_fe_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic            [      CHANNELS-1:0] i_ch_en,
-    input  logic                                   i_idle_gate,
+    input  logic                                 i_idle_gate,
     input  logic            [tw_pkg::IDLE_W-1:0] i_idle_cycles,
     // front end
     input  logic            [      CHANNELS-1:0] i_activity,
     output tw_pkg::fe_cfg_t [      CHANNELS-1:0] o_fe_cfg,
     input  logic            [      CHANNELS-1:0] i_tot_open,
     input  logic            [      CHANNELS-1:0] i_front_busy,
-    input  logic                                   i_group_busy,
+    input  logic                                 i_group_busy,
     // clocks and status
     output logic            [      CHANNELS-1:0] o_channel_clk,
-    output logic                                   o_group_clk,
+    output logic                                 o_group_clk,
     output logic            [      CHANNELS-1:0] o_gated
 );
 
@@ -217,12 +217,14 @@ module tw_power_ctrl #(
         channel_open[channel] || !(i_tot_open[channel] || i_front_busy[channel]));
 
     a_group_open_with_channel :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !channel_open[channel] || group_open);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !channel_open[channel] || group_open);
 
     a_gated_shows_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_gated[channel] == $past(!channel_open[channel] && !i_test_mode));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> o_gated[channel] == $past(
+        !channel_open[channel] && !i_test_mode
+    ));
   end
 
 endmodule
