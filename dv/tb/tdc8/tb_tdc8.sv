@@ -43,6 +43,7 @@ module tb_tdc8;
 
   logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot;
   logic [NUM_CHANNELS-1:0] tdl_activity;
+  logic test_mode = 1'b0;  // holds every clock gate open
   logic [NUM_CHANNELS-1:0] tdl_enable;
   logic tdl_half_res;
   logic irq;
@@ -53,7 +54,7 @@ module tb_tdc8;
   ) dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_test_mode(1'b0),
+      .i_test_mode(test_mode),
       .i_psel(apb.psel),
       .i_penable(apb.penable),
       .i_pwrite(apb.pwrite),
@@ -134,7 +135,8 @@ module tb_tdc8;
       int limit = GATE_DRAIN;
       tw_cfg at_wake = model.cfg_at(last_wake[channel]);
       if (enabled && now.idle_cycles > limit) limit = now.idle_cycles;
-      expected[channel] = (!enabled || now.idle_gate) && (cycle >= last_wake[channel] + 3 + limit);
+      expected[channel] = !test_mode && (!enabled || now.idle_gate) &&
+          (cycle >= last_wake[channel] + 3 + limit);
       // A closed gate ignores later PWR_CTRL changes, which the rule does not
       // cover, so only a disabled channel is predicted across such a change.
       checkable[channel] = on_port.edge_mode != 2 && at_wake.edge_mode != 2 && (!enabled ||
@@ -630,12 +632,14 @@ module tb_tdc8;
     wait (gated_poll_done);
 
     for (int channel = 0; channel < 6; channel++) begin
+      if (test_mode) break;
       if (gated_seen[channel] == 0 || open_seen[channel] == 0) begin
         fail($sformatf("channel %0d: %0d reads gated, %0d open", channel, gated_seen[channel],
                        open_seen[channel]));
       end
     end
-    if (gated_seen[7] == 0) fail("disabled channel 7 never read gated");
+    if (gated_seen[7] == 0 && !test_mode) fail("disabled channel 7 never read gated");
+    if (gated_seen[7] != 0 && test_mode) fail("channel 7 read gated in test mode");
     finish(4, model.epoch);
   endtask
 
@@ -1098,6 +1102,7 @@ module tb_tdc8;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("IDLE_GATE=%d", idle_gate));
     void'($value$plusargs("IDLE_CYCLES=%d", idle_cycles));
+    void'($value$plusargs("TEST_MODE=%d", test_mode));
     foreach (last_wake[channel]) last_wake[channel] = -1_000_000;
     bfm = new(apb);
     sink = new(axis);
