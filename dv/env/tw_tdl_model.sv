@@ -11,6 +11,8 @@ class tw_tdl_model;
   int meta_percent;  // new transitions whose neighbour taps resolve at random
   int miss_percent;  // new edges within two taps of tap 0 missed in their own snapshot
   int perturb_min_gap = 40;  // taps to the next transition for a perturbation
+  bit own_random;  // perturbations drawn from random_state, so a replay repeats them
+  int unsigned random_state;
 
   // PER CHANNEL
   int span[];  // nominal taps per period
@@ -239,7 +241,7 @@ class tw_tdl_model;
       // A bubble and metastable taps never meet on one transition, because
       // together they can exceed the three taps that the encoder resolves.
       if (away_from_ends && isolated && chance(bubble_percent)) begin
-        int width = $urandom_range(3, 1);
+        int width = draw(3, 1);
         for (int offset = 0; offset < width; offset++) begin
           logic swap = line[position-1-offset];
           line[position-1-offset] = line[position+offset];
@@ -249,8 +251,8 @@ class tw_tdl_model;
           edge_item.note = {edge_item.note, $sformatf(" bubble %0d at %0d", width, position)};
         end
       end else if (is_new && away_from_ends && isolated && chance(meta_percent)) begin
-        if ($urandom_range(1)) line[position-1] = $urandom_range(1);
-        if ($urandom_range(1)) line[position] = $urandom_range(1);
+        if (draw(1)) line[position-1] = draw(1);
+        if (draw(1)) line[position] = draw(1);
         edge_item.note = {
           edge_item.note,
           $sformatf(" metastable %b%b at %0d", line[position-1], line[position], position)
@@ -260,7 +262,7 @@ class tw_tdl_model;
 
     // ODD TAPS FLOAT IN HALF RESOLUTION
     if (half) begin
-      for (int tap = 1; tap < num_taps; tap += 2) line[tap] = $urandom_range(1);
+      for (int tap = 1; tap < num_taps; tap += 2) line[tap] = draw(1);
     end
 
     // MARK NEW EDGES
@@ -306,7 +308,20 @@ class tw_tdl_model;
   endfunction
 
   local function bit chance(int percent);
-    return $urandom_range(99) < percent;
+    return draw(99) < percent;
+  endfunction
+
+  // Draws low to high from the simulator, or from the model's own generator
+  // after seed_perturbations
+  local function int draw(int high, int low = 0);
+    if (!own_random) return int'($urandom_range(high, low));
+    random_state = random_state * 32'd1664525 + 32'd1013904223;
+    return low + int'((longint'(random_state[31:8]) * longint'(high - low + 1)) >> 24);
+  endfunction
+
+  function void seed_perturbations(int unsigned seed);
+    own_random   = 1'b1;
+    random_state = seed;
   endfunction
 
   local function bit current_level(int channel, real sample_time);
