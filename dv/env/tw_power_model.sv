@@ -80,6 +80,7 @@ class tw_power_model;
     string text = "";
     bit consecutive = have_last && last_cycle == cycle - 1;
     tw_cfg active = model.cfg_at(cycle);  // PWR_CTRL of this cycle
+    tw_cfg previous = model.cfg_at(cycle - 1);
     tw_cfg on_port = model.cfg_at(cycle - 3);  // snapshot on the port
     tw_cfg announced = model.cfg_at(cycle - 2);  // snapshot the flag announces
 
@@ -120,7 +121,9 @@ class tw_power_model;
     if (test_mode_of.exists(cycle - KEEP)) test_mode_of.delete(cycle - KEEP);
     for (int channel = 0; channel < num_channels; channel++) begin
       bit enabled = on_port.ch_en[channel];
-      int idle = active.idle_cycles > DEPTH ? active.idle_cycles : DEPTH;
+      // Clearing idle_gate opens the gates from the cycle after the boundary
+      tw_cfg power = (!active.idle_gate && previous.idle_gate && cycle > 0) ? previous : active;
+      int idle = power.idle_cycles > DEPTH ? power.idle_cycles : DEPTH;
       bit closed;
       bit unsure = 1'b0;
 
@@ -129,7 +132,7 @@ class tw_power_model;
 
       if (!enabled) begin
         closed = cycle >= wake_cycle[channel] + 3 + DEPTH;
-      end else if (!active.idle_gate) begin
+      end else if (!power.idle_gate) begin
         closed = 1'b0;
       end else begin
         closed = cycle >= wake_cycle[channel] + 3 + longint'(idle) || was_closed[channel];
@@ -158,6 +161,10 @@ class tw_power_model;
     have_last  = 1'b1;
     last_cycle = cycle;
     return text;
+  endfunction
+
+  function longint last_wake(int channel);
+    return wake_cycle[channel];
   endfunction
 
   // GATED READ

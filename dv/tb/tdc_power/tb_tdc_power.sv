@@ -79,6 +79,7 @@ module tb_tdc_power #(
   int gated_reads;
   int gated_failures;
   int compared_words;
+  longint trailer_worst;  // cycles from a frame's end to its trailer, largest seen
 
   // Edges of a first pass, kept to replay them after a reset
   typedef struct {
@@ -264,6 +265,7 @@ module tb_tdc_power #(
       longint  delay;
       if (frame.epoch != stream.epoch || longint'(frame.number) < first_frame) continue;
       delay = longint'(frame.trailer_cycle) - sink_offset - frame_start(longint'(frame.number) + 1);
+      if (delay > trailer_worst) trailer_worst = delay;
       if (delay > limit) begin
         fail($sformatf("frame %0d trailer accepted %0d cycles after its end", frame.number, delay));
       end
@@ -277,7 +279,11 @@ module tb_tdc_power #(
     wait_frame_received(last_frame);
     stream.poll();
     board.check(first_epoch, model.epoch);
-    if (trailer_limit > 0) check_trailer_times(1, trailer_limit);
+    if (trailer_limit > 0) begin
+      check_trailer_times(1, trailer_limit);
+      $display("RESULT test=%s trailer_worst=%0d cycles after the frame end", test_name,
+               trailer_worst);
+    end
 
     // COUNTERS
     read_reg(ENC_ERR, value);
@@ -707,6 +713,13 @@ module tb_tdc_power #(
     enables[2] = ALL_CHANNELS;
     enables[3] = ALL_CHANNELS & 64'h8000_0000_0000_0081;
     configure(enables[0], 0, 1'b0);
+    // Edges in the first snapshots under each new set of enables
+    for (int frame = 2; frame <= 4; frame++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        void'(gen.pulse_at_code(channel, frame_start(frame), 90 + 5 * (channel % 8), 700.0));
+        void'(gen.pulse_at_code(channel, frame_start(frame) + 2, 200, 700.0));
+      end
+    end
     bursts(ALL_CHANNELS, frame_start(1) + 20, frame_start(5) - 20, 6.0, 50, 400, 5000.0);
     for (int frame = 1; frame <= 4; frame++) begin
       watch(frame_start(frame) + 1500);
@@ -789,6 +802,68 @@ module tb_tdc_power #(
     finish(5, model.epoch);
   endtask
 
+  // Reads whose first access cycle is given, for exact timing
+  task automatic read_gated_at(longint first_access);
+    logic [63:0] value;
+    if (count > first_access - 2) begin
+      fail($sformatf("read for cycle %0d scheduled too late, at %0d", first_access, count));
+      return;
+    end
+    wait_count(first_access - 2);
+    read_gated(value);
+  endtask
+
+  // GATED read in every cycle around the closing point after a wake-up, and
+  // around boundaries where idle_gate, idle_cycles and enables change
+  task automatic test_gate_timing();
+    int idle_values[6] = '{0, 1, 5, 6, 7, 23};
+    longint cycle;
+    board.expect_no_loss = 1'b1;
+    need_gated_checks = 1'b1;
+    configure(ALL_CHANNELS, 1, 1'b0);
+    warm_up(ALL_CHANNELS, frame_start(1) + 20);
+    wait_count(frame_start(1) + 1100);
+
+    // CLOSING POINT
+    // One lone pulse per round, reads from three cycles before the closing
+    // point to three after it, one phase a round
+    foreach (idle_values[i]) begin
+      write_reg(PWR_CTRL, {8'd0, 16'(idle_values[i]), 7'd0, 1'b1});
+      wait_count(frame_start(count / FRAME + 1) + 20);
+      for (int phase = -3; phase <= 3; phase++) begin
+        int channel = (i * 7 + phase + 3) % NUM_CHANNELS;
+        longint closing;
+        cycle = count + 10;
+        void'(gen.pulse_at_code(channel, cycle, 40 + 30 * (phase + 3), 700.0));
+        wait_count(cycle + 8);
+        closing = power.last_wake(channel) + 3 +
+            longint'(idle_values[i] > 6 ? idle_values[i] : 6);
+        read_gated_at(closing + 1 + phase);
+        wait_count(closing + 40);
+      end
+    end
+
+    // BOUNDARIES
+    // Each boundary sets or clears idle_gate, changes idle_cycles and
+    // toggles the enables of the last two channels. Over four phases the
+    // reads stand for every cycle from one before the boundary to fourteen
+    // after it, for both directions of idle_gate.
+    for (int step = 0; step < 8; step++) begin
+      longint boundary;
+      logic [63:0] enables = ALL_CHANNELS;
+      if (step % 2 == 1) enables[NUM_CHANNELS-1] = 1'b0;
+      else enables[NUM_CHANNELS-2] = 1'b0;
+      write_reg(PWR_CTRL, {8'd0, 16'(step % 3 == 0 ? 2 : 9), 7'd0, 1'(step % 2)});
+      configure(enables, 1, 1'b0);
+      boundary = frame_start(count / FRAME + 1);
+      for (int read = 0; read < 4; read++) begin
+        read_gated_at(boundary + 1 + (step / 2) % 4 - 1 + 4 * read);
+      end
+      wait_count(boundary + 100);
+    end
+    finish(count / FRAME + 1, model.epoch);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "compare_lead_trail": test_compare("lead_trail", 70);
@@ -804,6 +879,7 @@ module tb_tdc_power #(
       "disabled": test_disabled();
       "reset_gated": test_reset_gated();
       "idle_groups": test_idle_groups();
+      "gate_timing": test_gate_timing();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
