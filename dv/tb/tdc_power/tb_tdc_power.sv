@@ -843,6 +843,23 @@ module tb_tdc_power #(
       end
     end
 
+    // ACTIVITY AT THE CLOSING POINT
+    // The announcing flag of a new edge lands from two cycles before the
+    // first closed cycle to two after it, on every channel in turn
+    write_reg(PWR_CTRL, {8'd0, 16'd20, 7'd0, 1'b1});
+    wait_count(frame_start(count / FRAME + 1) + 20);
+    for (int round = 0; round < 5 * NUM_CHANNELS; round++) begin
+      int channel = round % NUM_CHANNELS;
+      int shift = round / NUM_CHANNELS - 2;
+      longint closing;
+      cycle = count + 10;
+      void'(gen.pulse_at_code(channel, cycle, 150, 600.0));
+      wait_count(cycle + 12);
+      closing = power.last_wake(channel) + 3 + 20;
+      void'(gen.pulse_at_code(channel, closing + shift - 2, (round * 53) % 300, 600.0));
+      wait_count(closing + 30);
+    end
+
     // BOUNDARIES
     // Each boundary sets or clears idle_gate, changes idle_cycles and
     // toggles the enables of the last two channels. Over four phases the
