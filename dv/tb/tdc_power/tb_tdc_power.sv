@@ -285,6 +285,13 @@ module tb_tdc_power #(
                trailer_worst);
     end
 
+    // GATED_HI OF A SMALL BUILD
+    if (NUM_CHANNELS <= 32) begin
+      read_reg(GATED_HI, value);
+      if (value !== 32'd0) fail($sformatf("GATED_HI reads %08h in a %0d-channel build", value,
+                                          NUM_CHANNELS));
+    end
+
     // COUNTERS
     read_reg(ENC_ERR, value);
     if (int'(value) != model.enc_err_count) begin
