@@ -31,7 +31,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - tdc8 gated_groups (every trailer within 64 cycles of its frame end, 26
        measured); group_buffer empty; tdc8 idle_gate and idle_gate_short
        (the group gate closes between sparse pulses, trailers within 64
-       cycles)
+       cycles); tdc_power64 idle_groups (groups with every channel
+       gated, trailers within 64 cycles)
    * - R2
      - Continuous calibration reaches an enabled channel with no hits and
        waits for ever, so no other table is refreshed.
@@ -138,7 +139,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - tdc8 frame_edges and frame_edges_idle (hits in the last cycle of a
        frame, the second with idle gating); tdc8 idle_gate (activity in the
        first closed cycle and the cycles around it, and pulses in the last
-       cycle of a frame)
+       cycle of a frame); tdc_power long_gated (the last cycle of a frame
+       after two gated frames)
    * - R15
      - A channel is disabled and enabled again, its P0 restarts from a
        TDL_SPAN that is 12 taps short, and 4% of its hits are moved to the

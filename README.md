@@ -88,8 +88,13 @@ transaction-level reference model and a delay-line model with uneven bins,
 bubbles, metastable taps and temperature drift, and `tdc2` tests the
 two-channel, 16-tap proof build. The `tdc8` runs named `*_idle` and
 `idle_gate*` repeat top-level tests with idle gating on and poll GATED_LO
-against the gating rule of the specification. `reg_header` checks the C
-header against the register package.
+against the gating rule of the specification. `tdc_power` (eight channels)
+and `tdc_power64` test clock gating on its own: the same traffic is sent
+with and without gating and the streams are compared word by word, every
+GATED read is checked against a model of the gating rule, reads are timed
+to each cycle around a gate's closing and around PWR_CTRL boundaries, and
+the activity flag that the delay-line model drives is checked against its
+snapshots. `reg_header` checks the C header against the register package.
 
 ## Measured results
 
