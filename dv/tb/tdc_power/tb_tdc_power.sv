@@ -762,7 +762,7 @@ module tb_tdc_power #(
         @(negedge clk);
         leave_reset();
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          void'(gen.pulse_at_code(channel, 1, 30 + 20 * (channel % 8), 1500.0));
+          void'(gen.pulse_at_code(channel, channel % 2, 30 + 20 * (channel % 8), 1500.0));
         end
       end
       bfm.read(ID, value, slverr);
