@@ -33,7 +33,6 @@ module tb_tdc8;
 
   logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot;
   logic [NUM_CHANNELS-1:0] tdl_activity;
-  logic test_mode = 1'b0;  // holds every clock gate open
   logic [NUM_CHANNELS-1:0] tdl_enable;
   logic tdl_half_res;
   logic irq;
