@@ -392,7 +392,7 @@ except a late-corrected edge, which may follow a later edge of its channel.
 A frame is closed when every group has passed its end or 1,024 cycles after
 its end, whichever is first. A group has passed the end of frame m when
 every hit with a cycle before 4096 (m + 1) has reached its buffer. In LEAD
-and LEAD_TRAIL modes that is a fixed few cycles (FE_LATENCY, 11, plus the
+and LEAD_TRAIL modes that is a fixed few cycles (FE_LATENCY, 12, plus the
 lookup) after the frame end; in TOT mode an open pulse holds it back until
 the pulse ends or overflows. With the stream ready and no backlog, the
 trailer of a frame leaves within 64 cycles of its end in LEAD and

@@ -40,7 +40,7 @@ package tw_pkg;
   // began cycle n - TDL_LATENCY and shows edges of cycle n - TDL_LATENCY - 1.
   localparam int TDL_LATENCY = 2;
   localparam int SNAP_TO_CYCLE = TDL_LATENCY + 1;
-  localparam int ENC_LATENCY = 3;  // port to encoder output register
+  localparam int ENC_LATENCY = 4;  // port to encoder output register
   localparam int ASM_LATENCY = 3;  // encoder output to assembler record register
   // Count distance after which every record of a cycle is in its FIFO or an
   // open TOT record. The two extra cycles cover the late correction and the

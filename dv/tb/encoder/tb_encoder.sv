@@ -1,4 +1,4 @@
-// Encoder testbench at the full line and at one segment.
+// Encoder testbench at the full line, at a line that ends in a short block, and at one segment.
 module tb_encoder;
 
   localparam int RESET_CYCLES = 4;
@@ -6,12 +6,16 @@ module tb_encoder;
   logic clk;
   logic rst_n;
   logic done_full;
+  logic done_part;
   logic done_short;
   int errors_full;
+  int errors_part;
   int errors_short;
   int holes_full;
+  int holes_part;
   int holes_short;
   int checks_full;
+  int checks_part;
   int checks_short;
   int cycles;
   int resets;
@@ -27,6 +31,18 @@ module tb_encoder;
       .o_errors(errors_full),
       .o_holes (holes_full),
       .o_checks(checks_full)
+  );
+
+  // Nine segments leave the encoder's second search block with one segment.
+  tb_encoder_lane #(
+      .NUM_TAPS(144)
+  ) lane_part (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done_part),
+      .o_errors(errors_part),
+      .o_holes (holes_part),
+      .o_checks(checks_part)
   );
 
   tb_encoder_lane #(
@@ -74,15 +90,15 @@ module tb_encoder;
   // time zero and a random start value could otherwise end the run.
   initial begin
     @(posedge clk);
-    wait (done_full === 1'b1 && done_short === 1'b1);
-    if (checks_full < cycles / 2 || checks_short < cycles / 2) begin
-      $fatal(1, "too few checks: %0d and %0d", checks_full, checks_short);
+    wait (done_full === 1'b1 && done_part === 1'b1 && done_short === 1'b1);
+    if (checks_full < cycles / 2 || checks_part < cycles / 2 || checks_short < cycles / 2) begin
+      $fatal(1, "too few checks: %0d, %0d and %0d", checks_full, checks_part, checks_short);
     end
-    if (errors_full + errors_short > 0) begin
-      $fatal(1, "%0d mismatches", errors_full + errors_short);
+    if (errors_full + errors_part + errors_short > 0) begin
+      $fatal(1, "%0d mismatches", errors_full + errors_part + errors_short);
     end
-    if (holes_full + holes_short > 0) begin
-      $fatal(1, "%0d coverage holes", holes_full + holes_short);
+    if (holes_full + holes_part + holes_short > 0) begin
+      $fatal(1, "%0d coverage holes", holes_full + holes_part + holes_short);
     end
     $display("TB PASS");
     $finish;

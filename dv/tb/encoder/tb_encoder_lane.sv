@@ -347,7 +347,7 @@ module tb_encoder_lane #(
   // DRIVER
   line_t last_line;
   entry_t pending;
-  entry_t history[3];
+  entry_t history[ENC_LATENCY];
   int history_count;
   bit armed;
   int serial;
@@ -594,23 +594,25 @@ module tb_encoder_lane #(
   // SCOREBOARD
   always @(posedge i_clk) begin
     pending.rst_n = i_rst_n;
-    history[2] = history[1];
-    history[1] = history[0];
+    for (int i = ENC_LATENCY - 1; i > 0; i--) history[i] = history[i-1];
     history[0] = pending;
-    if (history_count < 3) history_count++;
+    if (history_count < ENC_LATENCY) history_count++;
     if (!i_rst_n) armed = 1;
   end
 
   always @(negedge i_clk) begin
-    if (armed && history_count == 3) check_output();
+    if (armed && history_count == ENC_LATENCY) check_output();
   end
 
   task automatic check_output();
     entry_t sent;
     bit reset_inside;
     bit bad;
-    sent = history[2];
-    reset_inside = !history[0].rst_n || !history[1].rst_n || !history[2].rst_n;
+    sent = history[ENC_LATENCY-1];
+    reset_inside = 1'b0;
+    for (int i = 0; i < ENC_LATENCY; i++) begin
+      if (!history[i].rst_n) reset_inside = 1'b1;
+    end
     bad = 0;
     if (reset_inside) begin
       if (enc !== '0 || cfg_out !== '0) begin
