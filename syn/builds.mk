@@ -26,3 +26,15 @@ MACRO_LIBS := \
 # Fractional-drive cells are left out as the platform does. ICG stays usable
 # because the clock gate wrapper instantiates it.
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
+# Register banks that load on an enable are clocked through this gate.
+CLOCK_GATE_CELL := ICGx1_ASAP7_75t_R
+
+# ASAP7 TYPICAL CORNER
+# Power is read at the typical corner.
+TYPICAL_LIBS := \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
