@@ -58,7 +58,7 @@ $(FLOW_DIR)/synth.f: $(RTL_LIST) syn/builds.mk
 	sed 's|^rtl/tw_clock_gate\.sv$$|$(SYN_CLOCK_GATE)|' $< >$@
 
 SYNTH_WORDS = $(addprefix lib=,$(SLOW_LIBS) $(MACRO_LIBS)) \
-	$(addprefix dont_use=,$(DONT_USE)) threads=$(NPROC)
+	$(addprefix dont_use=,$(DONT_USE)) $(addprefix clock_gate=,$(CLOCK_GATE_CELL)) threads=$(NPROC)
 
 synth-%: $(FLOW_DIR)/synth.f
 	@rm -rf $(FLOW_DIR)/synth-$*
@@ -72,6 +72,50 @@ synth-%: $(FLOW_DIR)/synth.f
 
 synth: synth-full
 
+# POWER
+# The eight-channel build is synthesized with every module kept. Each run
+# simulates that netlist with the kit's cell models from an unknown state,
+# dumps the activity of a window after warm-up, and the static timing tool
+# turns the dump into power per unit.
+POWER_DIR := $(FLOW_DIR)/power
+POWER_RUNS := full half idle off
+POWER_NETLIST := $(POWER_DIR)/synth/$(TOP).v
+POWER_SIM_FILES := +incdir+dv/env dv/env/tw_apb_if.sv dv/env/tw_axis_if.sv dv/env/tw_env_pkg.sv dv/env/tw_model_pkg.sv \
+	$(MACRO_MODELS) $(addprefix -v ,$(CELL_MODELS)) $(POWER_NETLIST) dv/power/tb_power.sv
+
+.PHONY: power
+.SECONDARY: $(POWER_RUNS:%=$(POWER_DIR)/%.vcd)
+
+$(POWER_NETLIST): $(FLOW_DIR)/synth.f
+	@rm -rf $(POWER_DIR)/synth
+	@mkdir -p $(POWER_DIR)/synth
+	@$(CHECK) power.synth $(FLOW_LOGS) \
+		gatesyn --run-record $(POWER_DIR)/synth/run.json tools/synth.tcl $(TOP) \
+		$(POWER_DIR)/synth syn/constraints.sdc $< $(SYNTH_WORDS) \
+		$(addprefix param=,$(PARAMS_layout)) keep=all
+
+$(POWER_DIR)/%.vcd: $(POWER_NETLIST) dv/power/tb_power.sv
+	@rm -f $@
+	@$(CHECK) power.sim.$* $(FLOW_LOGS) \
+		poppy sim -nospecify --timescale 1ps/1ps $(POWER_SIM_FILES) --top tb_power \
+		+run=$* +vcd=$@
+	@grep -q "TB PASS" $(FLOW_LOGS)/power.sim.$*.log \
+		|| { echo "FAIL power.sim.$* (no TB PASS, see $(FLOW_LOGS)/power.sim.$*.log)"; exit 1; }
+
+$(POWER_DIR)/%.rpt: $(POWER_DIR)/%.vcd syn/power.tcl
+	@POWER_NETLIST=$(POWER_NETLIST) POWER_VCD=$< POWER_SCOPE=tb_power/dut \
+		POWER_LIBS="$(TYPICAL_LIBS) $(MACRO_LIBS)" POWER_RUN=$* POWER_REPORT=$@ \
+		$(CHECK) power.sta.$* $(FLOW_LOGS) sta -no_init -no_splash -exit syn/power.tcl
+
+power: $(POWER_RUNS:%=$(POWER_DIR)/%.rpt)
+	@cat $^
+	@awk '$$1 == "run" { total[$$2] = $$4; cells[$$2] = $$7 } END { \
+		printf "idle/full %.3f of the cells, %.3f with the macros (target 0.20)\n", \
+			cells["idle"] / cells["full"], total["idle"] / total["full"]; \
+		printf "half/full %.3f of the cells, %.3f with the macros (target 0.70)\n", \
+			cells["half"] / cells["full"], total["half"] / total["full"]; \
+		print (cells["idle"] <= 0.20 * cells["full"] ? "PASS" : "FAIL") " power.idle"; \
+		print (cells["half"] <= 0.70 * cells["full"] ? "PASS" : "FAIL") " power.half" }' $^
 
 # TESTBENCH BUILD
 # Compiles one testbench in both simulators without running it, so that a

@@ -6,6 +6,8 @@ set libs {}
 set params {}
 set dont_use {}
 set threads 1
+set clock_gate {}
+set keep_all 0
 foreach word [lrange $argv 4 end] {
   regexp {^([a-z_]+)=(.*)$} $word -> key value
   switch -- $key {
@@ -13,6 +15,8 @@ foreach word [lrange $argv 4 end] {
     param { lappend params $value }
     dont_use { lappend dont_use $value }
     threads { set threads $value }
+    clock_gate { set clock_gate $value }
+    keep { set keep_all [expr {$value eq "all"}] }
     default { error "unknown word $word" }
   }
 }
@@ -43,9 +47,25 @@ foreach param $params {
   lappend read_args -parameter $param
 }
 read_rtl {*}$read_args {*}$sources
+
+# HIERARCHY
+# The power build keeps every module, so that the power of each unit can be
+# read off its instances.
+if {$keep_all} {
+  set_keep_hierarchy -all
+}
+
+# RULES
 set_design_rules -no_loops -same_polarity
 set_reset_inputs i_rst_n
 read_sdc $sdc
+
+# CLOCK GATING
+# Every register bank that loads on an enable gets a library clock gate in
+# place of its hold multiplexer. Sets under four bits keep the multiplexer.
+if {$clock_gate ne ""} {
+  set_clock_gating -cells $clock_gate -min_bits 4
+}
 
 # BUILD
 synthesize -stages $out_dir/stages
@@ -60,3 +80,50 @@ report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_cell_usage > $out_dir/area.rpt
 report_design_area >> $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
+
+# GATED REGISTERS
+# The register record names the clock gate in front of each kept bit. Bits
+# are counted per unit, the innermost instance named u_* on their path.
+write_register_record $out_dir/registers.rec
+set gated_total 0
+set bits_total 0
+array set unit_bits {}
+array set unit_gated {}
+set record [open $out_dir/registers.rec]
+foreach line [split [read $record] \n] {
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  set fields [split $line \t]
+  if {[lindex $fields 1] ni {kept copied moved made}} {
+    continue
+  }
+  set unit top
+  foreach part [split [lindex $fields 0] {/.}] {
+    if {[string match u_* $part]} {
+      set unit $part
+    }
+  }
+  if {![info exists unit_bits($unit)]} {
+    set unit_bits($unit) 0
+    set unit_gated($unit) 0
+  }
+  incr unit_bits($unit)
+  incr bits_total
+  if {[string match "*behind the clock gate*" [lindex $fields 5]]} {
+    incr unit_gated($unit)
+    incr gated_total
+  }
+}
+close $record
+
+set report [open $out_dir/results.rpt a]
+puts $report ""
+puts $report [format "%-20s %10s %10s %7s" unit registers gated share]
+foreach unit [lsort [array names unit_bits]] {
+  puts $report [format "%-20s %10d %10d %6.1f%%" $unit $unit_bits($unit) $unit_gated($unit) \
+      [expr {100.0 * $unit_gated($unit) / $unit_bits($unit)}]]
+}
+puts $report [format "%-20s %10d %10d %6.1f%%" all $bits_total $gated_total \
+    [expr {$bits_total > 0 ? 100.0 * $gated_total / $bits_total : 0.0}]]
+close $report
