@@ -470,10 +470,17 @@ module tw_apb_regs #(
   end
 
   // STATUS COUNTERS
-  function automatic counter_t saturating_add(input counter_t count, input counter_t increment);
-    logic [COUNTER_W:0] sum;
-    sum = {1'b0, count} + {1'b0, increment};
-    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
+  localparam int STEP_W = (POPCOUNT_W > LOST_W) ? POPCOUNT_W : LOST_W;  // widest increment
+
+  // The overflow is found from the low bits and an AND of the high bits,
+  // beside the adder rather than at its carry out, because the carry out
+  // selecting all 32 bits missed the clock.
+  function automatic counter_t saturating_add(input counter_t count, input logic [STEP_W-1:0] step);
+    logic [STEP_W:0] low_sum;
+    logic overflow;
+    low_sum = {1'b0, count[STEP_W-1:0]} + {1'b0, step};
+    overflow = low_sum[STEP_W] && (&count[COUNTER_W-1:STEP_W]);
+    return overflow ? '1 : count + COUNTER_W'(step);
   endfunction
 
   counter_t [NUM_CHANNELS-1:0] lost_count_r;
@@ -488,7 +495,7 @@ module tw_apb_regs #(
       end else if (clear) begin
         lost_count_r[ch] <= '0;
       end else if (lost_inc_r[ch] != '0) begin
-        lost_count_r[ch] <= saturating_add(lost_count_r[ch], counter_t'(lost_inc_r[ch]));
+        lost_count_r[ch] <= saturating_add(lost_count_r[ch], STEP_W'(lost_inc_r[ch]));
       end
     end
   end
@@ -504,7 +511,7 @@ module tw_apb_regs #(
     end else if (enc_err_clear) begin
       enc_err_count_r <= '0;
     end else if (enc_err_sum_r != '0) begin
-      enc_err_count_r <= saturating_add(enc_err_count_r, counter_t'(enc_err_sum_r));
+      enc_err_count_r <= saturating_add(enc_err_count_r, STEP_W'(enc_err_sum_r));
     end
   end
 
@@ -522,7 +529,7 @@ module tw_apb_regs #(
     end else if ((write_sel == SEL_TRIG_LOST)) begin
       trig_lost_count_r <= '0;
     end else if (trig_lost_r) begin
-      trig_lost_count_r <= saturating_add(trig_lost_count_r, counter_t'(1));
+      trig_lost_count_r <= saturating_add(trig_lost_count_r, STEP_W'(1));
     end
   end
 
