@@ -37,7 +37,12 @@ registers is `sw/tw_tdc_regs.h`.
 - Bubble-tolerant encoder with segmented ones counting over 16-tap segments,
   up to two transitions a snapshot, and an error flag for patterns it cannot
   resolve. Half resolution ignores the odd taps and holds the odd half of
-  the counting logic.
+  every encoder stage: the odd tap counts, the lowest offset bit of every
+  segment and the lowest position bits of every search block and of the
+  output (131 flops of a 384-tap channel). The other encoder registers carry
+  the even taps' results, which half resolution still needs.
+- Register banks that load on an enable are clocked through clock gates
+  that synthesis inserts, so a bank that holds draws no clock power.
 - Edge assembly that reports every edge once, measures the line's span per
   channel, moves late-seen edges back to their own cycle, and supports
   leading edge, leading and trailing edge, and time over threshold with
@@ -71,6 +76,7 @@ commands are described in `tools/README.rst`.
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of the 64-channel design at the ASAP7 slow corner |
 | `make synth-layout` | synthesis of the 8-channel build |
+| `make power` | power of the 8-channel netlist in four runs, see below |
 | `make mutants` | planted faults applied to copies of the tree, see `dv/mutants/` |
 
 Testbenches: `encoder`, `edge_assembler`, `table_store` (also at one group,
@@ -93,12 +99,42 @@ the register package.
 The hit-loss figures are the simulator of record's runs of 8, 6 and 4
 frames.
 
-Synthesis of the 64-channel design (`make synth`) gives 545,347 cells,
-91,282 of them registers, with an area of 83,608 um^2. By the synthesis
-tool's estimate of the layout the 575 MHz clock is met with 82 ps to spare.
-By ideal clocks before repair the worst slack is -46.0 ps (total -241 ps),
-which is listed below. The eight-channel build (`make synth-layout`) has
-71,602 cells.
+Synthesis of the 64-channel design (`make synth`) gives 490,339 cells,
+96,068 of them registers, with an area of 81,577 um^2. By the synthesis
+tool's estimate of the layout the 575 MHz clock is met with 67 ps to spare.
+By ideal clocks before repair the worst slack is -21.3 ps (total
+-1,007 ps), which is listed below. Synthesis clocks 80,540 of the register
+bits (83.8%) through clock gates: 95% of the encoder, 97% of the channel
+FIFOs, 94% of the group buffers and 97% of the lookups. The report
+(`results.rpt`) lists the share per unit. The eight-channel build
+(`make synth-layout`) had 71,602 cells before clock gating.
+
+## Power
+
+`make power` measures the eight-channel netlist at the typical corner. The
+netlist is synthesized with every module kept, so that each cell belongs to
+its unit. The simulator runs it with the kit's cell models, a testbench
+configures the block over APB and drives snapshots from the delay-line
+model, and OpenSTA turns the activity of a 1,500-cycle window into power.
+The window starts 600 cycles after the first frame boundary, where the
+configuration takes effect.
+
+| Run | Stimulus | Cells (mW) | Cells against full | Target |
+|-----|----------|------------|--------------------|--------|
+| full | Poisson pulses at 8 MHz on every channel, full resolution, LEAD | 4.585 | 1.000 | |
+| half | the same in half resolution | 4.417 | 0.963 | at most 0.70 |
+| idle | every channel enabled, no hits | 4.058 | 0.885 | at most 0.20 |
+| off | every channel disabled | 2.678 | 0.584 | none stated |
+
+In the full run the encoders draw 2.33 mW, the edge assemblers 1.34 mW, the
+arbiters 0.27 mW, the channel FIFOs 0.20 mW and the group buffers 0.13 mW.
+Both targets are missed, see the known issues.
+
+We compare the standard cells, because the platform's RAM models charge the
+same energy at every clock edge whether the RAM is selected or not
+(27.97 mW in every run), which no real SRAM does. With the macros the
+ratios are 0.984 (idle) and 0.995 (half). The four runs took 11 minutes with
+`make -j4 power` on a loaded eight-core machine, so they stay outside CI.
 
 ## Known issues
 
@@ -109,16 +145,24 @@ which is listed below. The eight-channel build (`make synth-layout`) has
 - Triggered readout is not built. MODE.readout = TRIGGERED, TRIG_LAT and
   TRIG_WIN have no effect and the block keeps sending frames. TRIG_LOST stays
   0. Design review rows R8, R10, R11 and R16 have no test yet.
-- The power controller is not built. No clock is gated, `i_tdl_activity`
-  and `i_test_mode` are unused, PWR_CTRL has no effect and GATED_LO/HI read
-  0. The power targets are not measured. The encoder keeps its even/odd
-  split only through its first stage, so half resolution still clocks about
-  170 flops per channel that it could hold.
-- Timing is not met by ideal clocks before repair. After two rounds of
-  restructuring (edge assembler output stage and classification loop, group
-  arbiter, lookup accept, CRC) the worst slack of `make synth` is -46.0 ps,
-  on a few encoder output registers, with a total of -241 ps. The layout
-  estimate meets the clock with 82 ps to spare. No layout has been run.
+- The power controller is not built. No channel or group clock is gated,
+  `i_tdl_activity` and `i_test_mode` are unused, PWR_CTRL has no effect and
+  GATED_LO/HI read 0. Only the register banks are clock gated by synthesis.
+- Both power targets are missed. On the standard cells of the eight-channel
+  netlist an idle enabled channel set draws 0.885 of the 8 MHz figure
+  (target 0.20) and half resolution 0.963 of full (target 0.70). Synthesis
+  gates the encoder's count banks on the channel enable alone and keeps
+  the hold on unchanged counts as a multiplexer, so an enabled encoder is
+  clocked every cycle. Explicit clock gates on the bank enables, and the
+  power controller, are still to come.
+- Timing is not met by ideal clocks before repair. The encoder's transition
+  select now has a stage of its own (ENC_LATENCY 4), its count banks load
+  per segment and stage 2 reads copies of the resolution flag, so no
+  encoder path is among the 20 worst any more. The worst slack of
+  `make synth` is -21.3 ps (total -1,007 ps), on the edge assembler's
+  `edge_b` registers, where a select from the encoder output fans out to 39
+  and 22 loads. The layout estimate meets the clock with 67 ps to spare. No
+  layout has been run.
 - Layout (`make pnr`), equivalence checking, the gate-level test from an
   unknown state, the coverage target and the formal proofs are not written
   yet.
