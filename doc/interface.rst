@@ -392,7 +392,7 @@ except a late-corrected edge, which may follow a later edge of its channel.
 A frame is closed when every group has passed its end or 1,024 cycles after
 its end, whichever is first. A group has passed the end of frame m when
 every hit with a cycle before 4096 (m + 1) has reached its buffer. In LEAD
-and LEAD_TRAIL modes that is a fixed few cycles (FE_LATENCY, 11, plus the
+and LEAD_TRAIL modes that is a fixed few cycles (FE_LATENCY, 12, plus the
 lookup) after the frame end; in TOT mode an open pulse holds it back until
 the pulse ends or overflows. With the stream ready and no backlog, the
 trailer of a frame leaves within 64 cycles of its end in LEAD and
@@ -644,7 +644,7 @@ first snapshot under the new configuration is announced. Reset counts as
 such a change at cycle 0.
 
 A snapshot is in flight from its capture until its records are in the
-channel FIFO. The front end is D = 6 stages deep (three in the encoder and
+channel FIFO. The front end is D = 7 stages deep (four in the encoder and
 three in the edge assembler), so the last snapshot that showed activity and
 the quiet one after it have left it D cycles after the first of them was
 captured. An open TOT pulse is in flight until its record has left the
@@ -673,7 +673,7 @@ open, and it closes at the earliest two cycles after the pulse's record has
 left the assembler. A closed gate stays closed until the next wake-up, also when
 PWR_CTRL changes meanwhile. Only clearing idle_gate opens the gates of the
 enabled channels, from the cycle after the boundary where it becomes active.
-After reset every channel is disabled and its gate is closed from cycle 11.
+After reset every channel is disabled and its gate is closed from cycle 12.
 
 Bit c of GATED_LO or GATED_HI is set in a read whose first access cycle is r
 exactly when channel c's gate was closed in cycle r - 1. A wake-up in cycle

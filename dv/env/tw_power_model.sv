@@ -1,7 +1,7 @@
 // Channel clock gates as the ports and the active configuration determine them, and the activity flag check.
 class tw_power_model;
 
-  localparam int DEPTH = 6;  // front-end stages a snapshot passes before its records are queued
+  localparam int DEPTH = 7;  // front-end stages a snapshot passes before its records are queued
   localparam int KEEP = 64;  // cycles of history kept
 
   int num_channels;

@@ -81,7 +81,7 @@ module tb_tdc8;
   // activity flags on the port and the configuration, and compared with
   // GATED_LO. Channels in TOT mode are not predicted, because an open pulse
   // keeps them awake.
-  localparam int GATE_DRAIN = 6;  // smallest idle count, cycles
+  localparam int GATE_DRAIN = 7;  // smallest idle count, cycles
   bit idle_gate;
   int idle_cycles = 64;
   longint last_wake[NUM_CHANNELS];
