@@ -9,9 +9,9 @@ the tap positions into calibrated fine times, and sends hit words in frames or
 trigger events on a 64-bit AXI4-Stream. A host configures it over APB4.
 
 This document states what is seen at the ports and registers. It is the
-reference for the transaction-level model and the tests. Triggered readout,
-the code-density engine and the power controller are specified here but are
-not yet in the RTL; the README lists them among the known issues.
+reference for the transaction-level model and the tests. The code-density
+engine and the power controller are specified here but are not yet in the
+RTL; the README lists them among the known issues.
 
 Ports
 -----
@@ -406,31 +406,88 @@ sends one word a cycle whenever a word is ready and ``tready`` is high.
 Triggered events
 ~~~~~~~~~~~~~~~~
 
-A rising edge of ``i_trigger`` is synchronized and stamped with the cycle
-in which it arrived at the pin, the synchronizer's latency taken off. Every
-trigger gets the next 40-bit event number (the count of triggers received
-since reset, from 0), so a dropped trigger shows as a gap. Triggers wait in
-a 16-deep FIFO, and a trigger that finds it full is dropped and counted in
-TRIG_LOST.
+A rising edge of ``i_trigger`` is synchronized and stamped with its cycle
+t, the cycle that ends with the first rising edge of ``i_clk`` at which the
+pin is high. An edge that arrives within the setup time of that clock edge
+may be stamped t + 1. The pin must stay high for at least two cycles and
+low for at least two cycles between triggers. Every rising edge takes the
+next 40-bit event number (the count of rising edges since reset, from 0, in
+either readout mode), so TRIG_COUNT holds the low 32 bits of the next
+trigger's number, and a dropped trigger shows as a gap.
 
-The window of a trigger in cycle t is the cycles [t - TRIG_LAT,
-t - TRIG_LAT + TRIG_WIN). Its event holds a header (event number, trigger
-stamp), the hit words of every hit whose cycle lies in the window, with
-coarse = (e - window start) mod 2^20, and a trailer. A hit lying in several
-windows is sent once in each of their events. Events leave in trigger
-order. A window is cut at the frame boundary where the readout mode or
-TRIG_LAT last changed, so a hit is only matched with triggers taken under
-its own configuration, and a cut event has CUT set in its header.
+A trigger makes an event only when the readout mode in force in its cycle
+t is TRIGGERED. A trigger in triggerless mode uses up its number and is
+otherwise ignored. The window of a trigger is the cycles [t - TRIG_LAT,
+t - TRIG_LAT + TRIG_WIN), with TRIG_LAT and TRIG_WIN in force in cycle t.
+TRIG_WIN 0 gives an empty event.
 
-An event closes when every group has passed its window end, or at its
-deadline, whichever is first. The deadline is TRIG_WIN + 1,024 cycles after
-the latest of the trigger's arrival, its window's end and the previous
-event's close. Hits arriving after the close are counted lost.
+An event is a header, the hit words of every hit whose cycle e lies in the
+window, and a trailer. The header holds the event number, bits 19:0 of t
+and the CUT flag. A hit word's coarse field is (e - s) mod 2^20, where s is
+the start of the window after any cut. It is below TRIG_WIN and fits the
+12-bit field. A hit lying in several windows is sent once in each of their
+events, and events leave in trigger order. A hit that no window matches is
+discarded and not counted.
+
+Windows are cut at the frame boundaries where the active MODE.readout or
+TRIG_LAT changed, so a hit is only matched with triggers taken under its
+own configuration:
+
+- a window that starts before the last such boundary at or before t starts
+  at that boundary instead;
+- a window that ends after the first such boundary after t ends at that
+  boundary instead;
+- a window that lies wholly before its cut is empty.
+
+A cut event has CUT set in its header. A change of TRIG_WIN alone cuts
+nothing.
+
+When the readout mode changes to TRIGGERED at boundary B, the frames that
+end at or before B are sent, then the events of the triggers from B on.
+When it changes to TRIGGERLESS at B, the events of the triggers before B
+are sent, then every frame from the one that starts at B. No frame is sent
+for the cycles in triggered mode. The events and frames around a change
+share the order rules above, so a frame after a run of events waits for
+the last event's close.
+
+An event closes when every group has passed its window end (as for frames),
+or at its deadline, whichever is first. The deadline is TRIG_WIN + 1,024
+cycles after the latest of the trigger's arrival, its window's end and the
+previous event's close, so each of a burst of queued events gets its full
+time. We count the arrival at cycle t + 7 and let the window end and the
+previous close add up to eight cycles, so an event is closed at the latest
+TRIG_WIN + 1,032 cycles after the latest of t, its window end and the close
+of the event or frame before it. Hits that reach the output after the close
+are counted lost. An event whose window ends after t is released to the
+readout only once its window has ended, so its header also waits for that.
+
+A trigger waits in a 16-deep FIFO from its detection until its trailer has
+left the merger and every group has read its window. A trigger in
+triggered mode that finds 16 triggers waiting is dropped, counted in
+TRIG_LOST and raises IRQ_STATUS.TRIG_LOST. Its event number is used up. A
+switch of readout mode also takes a place in the same queue, which has 32,
+and counts against the 16. The count is taken one cycle before the push, so
+a place freed in that cycle is only seen by the next trigger.
+In the corner where 32 places are taken (the stream stalled for many frames
+while the mode keeps changing), the mode change takes effect at the next
+boundary with a free place.
+
+Each group reads an event from the time index entry at or before the
+window start up to its write pointer at the moment it has passed the window
+end or starts the read, whichever is later, at one hit a cycle. While a
+group has no window to read, its buffer frees every hit stamped more than
+TRIG_LAT + 16 cycles before the current cycle, at the resolution of the
+time index (64 cycles). Hits of a window are freed when the group moves on
+to a later window.
 
 The latency buffer holds 512 hits per group. Triggered operation is
-lossless only while a group's hit rate times (TRIG_LAT + TRIG_WIN) stays
-below about 420 hits. At TRIG_LAT 5750 that is about 4.5 MHz per channel.
-Above that limit hits are dropped at the channel FIFOs and counted lost.
+lossless only while a group's hit rate times (TRIG_LAT + TRIG_WIN + 64)
+stays below about 420 hits. At TRIG_LAT 5750 and TRIG_WIN 575 that is about
+4.5 MHz per channel. Above that limit, or while the stream is stalled, a
+record taken in triggered mode that finds its group's buffer full waits in
+its channel FIFO, and hits that find a channel FIFO full are dropped and
+counted lost. The choice between dropping (triggerless) and waiting
+(triggered) follows the readout mode in force at the record's own cycle.
 
 Lost hits
 ~~~~~~~~~
@@ -442,9 +499,10 @@ one trailer, when:
 - a third edge is due from one snapshot, which happens only when a channel
   leaves TOT mode with a pulse open and the next snapshot holds two new
   edges;
-- it has waited 2^14 cycles in its channel FIFO;
-- in triggerless mode, its group's buffer is full, which happens only when
-  the stream has been stalled for thousands of cycles;
+- it has waited 2^14 cycles in its channel FIFO, or, taken in triggered
+  mode, at the entry of its group's full buffer;
+- it was taken in triggerless mode and its group's buffer is full, which
+  happens only when the stream has been stalled for thousands of cycles;
 - its frame or event was closed before it reached the merger.
 
 Every hit found by the front end is sent exactly once in its frame, or once
@@ -674,6 +732,10 @@ Where requests meet
    * - Trigger when the trigger FIFO is full
      - the trigger is dropped and counted in TRIG_LOST, its event number
        is used up
+   * - Trigger in the cycle of a boundary that changes the readout mode
+     - the mode in force in the trigger's cycle t decides
+   * - Windows of several triggers holding one hit
+     - the hit is sent once in every event whose window holds it
 
 Limits
 ------
@@ -697,7 +759,12 @@ Limits
    * - TRIG_LAT, TRIG_WIN
      - 8,191 and 4,095 cycles
    * - triggered, lossless
-     - group hit rate x (TRIG_LAT + TRIG_WIN) below about 420 hits
+     - group hit rate x (TRIG_LAT + TRIG_WIN + 64) below about 420 hits
+   * - triggers waiting for their event
+     - 16
+   * - event close
+     - TRIG_WIN + 1,032 cycles after the latest of t, the window end and
+       the previous close
    * - frame close
      - 1,024 cycles after the frame end
    * - hit word count, lost count in a trailer
