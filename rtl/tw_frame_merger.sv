@@ -12,13 +12,23 @@ module tw_frame_merger #(
     output logic                                    o_word_valid,
     output logic              [ tw_pkg::WORD_W-1:0] o_word,
     input  logic                                    i_word_ready,
-    output logic              [   NUM_CHANNELS-1:0] o_drain_lost
+    output logic              [   NUM_CHANNELS-1:0] o_drain_lost,
+    // readout queue, one port for closing and one for sending
+    input  logic                                    i_close_item_valid,
+    input  tw_pkg::item_t                           i_close_item,
+    output logic                                    o_close_item_pop,
+    input  logic                                    i_emit_item_valid,
+    input  tw_pkg::item_t                           i_emit_item,
+    output logic                                    o_emit_item_pop
 );
 
   import tw_pkg::*;
 
   localparam int GROUP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam logic [CYCLE_W-1:0] DEADLINE_CYCLE = CYCLE_W'(FRAME_DEADLINE);
+  localparam int ITEM_SEQ_W = 16;  // frames and events, wide enough for a long stall
+
+  typedef logic [BUF_STAMP_W-1:0] stamp_t;
 
   typedef enum logic {
     PHASE_HEADER,
@@ -26,9 +36,8 @@ module tw_frame_merger #(
   } phase_e;
 
   // STATE
-  logic [FRAME_W-1:0] close_frame_r;  // oldest frame not yet closed
-  logic [FRAME_W-1:0] close_next_r;  // close_frame_r + 1
-  logic [FRAME_W-1:0] emit_frame_r;  // frame whose words are being sent
+  logic [ITEM_SEQ_W-1:0] close_seq_r;  // oldest frame or event not yet closed
+  logic [ITEM_SEQ_W-1:0] emit_seq_r;  // frame or event whose words are being sent
   logic [NUM_GROUPS-1:0] marker_seen_r;
   logic [GROUP_W-1:0] rr_next_r;  // first group in round-robin order
   phase_e phase_r;
@@ -45,7 +54,7 @@ module tw_frame_merger #(
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       logic [SEQ_W-1:0] seq_diff;
-      seq_diff = i_grp_word[g].seq - close_frame_r[SEQ_W-1:0];
+      seq_diff = i_grp_word[g].seq - close_seq_r[SEQ_W-1:0];
       head_old[g] = i_grp_valid[g] && seq_diff[SEQ_W-1];
       head_current[g] = i_grp_valid[g] && (seq_diff == '0);
       marker_take[g] = head_current[g] && i_grp_word[g].marker;
@@ -54,33 +63,106 @@ module tw_frame_merger #(
     end
   end
 
-  // FRAME CLOSE
-  // The count leaves reset at zero with the merger and steps by one a cycle,
-  // and no frame stays open past its deadline, so an equality on the frame
-  // field finds every deadline and the 40-bit magnitude compare is avoided.
+  // CLOSE
+  // A frame is never ahead of the count, so equalities on the frame field
+  // find its deadline without a 40-bit magnitude compare. A frame that
+  // follows events may already be past it when it becomes current.
   logic [FRAME_W-1:0] count_frame;
   logic [CYCLE_W-1:0] count_cycle;
+  stamp_t count20;
+  logic close_valid;
+  logic close_event;
+  logic [FRAME_W-1:0] close_frame;
+  logic [FRAME_W-1:0] close_frame_next;
+  logic frame_deadline;
+  logic event_deadline;
   logic deadline;
   logic markers_done;
   logic close_now;
+  logic armed_r;
+  stamp_t deadline_r;
 
   assign count_frame = i_count[COUNT_W-1:CYCLE_W];
   assign count_cycle = i_count[CYCLE_W-1:0];
-  assign deadline = (count_frame == close_next_r) && (count_cycle >= DEADLINE_CYCLE);
+  assign count20 = i_count[BUF_STAMP_W-1:0];
+
+  tw_item_cursor u_close_cursor (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_count     (i_count),
+      .i_item_valid(i_close_item_valid),
+      .i_item      (i_close_item),
+      .o_item_pop  (o_close_item_pop),
+      .o_valid     (close_valid),
+      .o_is_event  (close_event),
+      .o_frame     (close_frame),
+      .o_frame_next(close_frame_next),
+      .i_done      (close_now)
+  );
+
+  // An event's deadline runs from the cycle it becomes the oldest open item,
+  // which is the latest of its release after the window end and the
+  // previous close.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= 1'b0;
+    end else if (close_now) begin
+      armed_r <= 1'b0;
+    end else if (close_valid && close_event) begin
+      armed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (close_valid && close_event && !armed_r) begin
+      deadline_r <= count20 + stamp_t'(i_close_item.trig_win) + stamp_t'(EVENT_DEADLINE);
+    end
+  end
+
+  always_comb begin
+    stamp_t remaining;
+    remaining = deadline_r - count20;
+    event_deadline = armed_r && (remaining == '0 || remaining[BUF_STAMP_W-1]);
+  end
+
+  assign frame_deadline = ((count_frame == close_frame_next) && (count_cycle >= DEADLINE_CYCLE))
+      || ((count_frame != close_frame) && (count_frame != close_frame_next));
+  assign deadline = close_event ? event_deadline : frame_deadline;
   assign markers_done = &(marker_seen_r | marker_take);
-  assign close_now = markers_done || deadline;
+  assign close_now = close_valid && (markers_done || deadline);
 
   // SEQUENCE NUMBERING
-  // Headers and trailers take their type and number from here alone, so that
-  // events can later be sequenced through the same path.
+  logic send_trailer;
+  logic emit_valid;
   logic seq_is_event;
+  logic [FRAME_W-1:0] emit_frame;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FRAME_W-1:0] emit_frame_next;  // the emit side has no deadline
+  // verilator lint_on UNUSEDSIGNAL
   logic [FRAME_W-1:0] seq_number;
   logic [WORD_W-1:0] header_word;
   trailer_word_t trailer_skeleton;
 
-  assign seq_is_event = 1'b0;
-  assign seq_number   = emit_frame_r;
-  assign header_word  = make_header_word(seq_is_event, 1'b0, '0, seq_number);
+  tw_item_cursor u_emit_cursor (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_count     (i_count),
+      .i_item_valid(i_emit_item_valid),
+      .i_item      (i_emit_item),
+      .o_item_pop  (o_emit_item_pop),
+      .o_valid     (emit_valid),
+      .o_is_event  (seq_is_event),
+      .o_frame     (emit_frame),
+      .o_frame_next(emit_frame_next),
+      .i_done      (send_trailer)
+  );
+
+  assign seq_number = seq_is_event ? i_emit_item.number : emit_frame;
+  assign header_word = seq_is_event ? make_header_word(
+      1'b1, i_emit_item.cut, i_emit_item.trig_stamp, seq_number
+  ) : make_header_word(
+      1'b0, 1'b0, '0, seq_number
+  );
 
   always_comb begin
     trailer_skeleton = '0;
@@ -96,9 +178,8 @@ module tw_frame_merger #(
   logic [GROUP_W-1:0] grant_index;
   logic send_header;
   logic send_hit;
-  logic send_trailer;
 
-  assign emit_open = (emit_frame_r == close_frame_r);
+  assign emit_open = (emit_seq_r == close_seq_r);
   assign advance = !word_valid_r || i_word_ready;
   assign hit_eligible = (phase_r == PHASE_BODY && emit_open) ? hit_waiting : '0;
 
@@ -121,7 +202,7 @@ module tw_frame_merger #(
     end
   end
 
-  assign send_header = advance && (phase_r == PHASE_HEADER);
+  assign send_header = advance && (phase_r == PHASE_HEADER) && emit_valid;
   assign send_hit = advance && (|hit_eligible);
   assign send_trailer = advance && (phase_r == PHASE_BODY) && !(|hit_eligible)
       && (!emit_open || close_now);
@@ -156,12 +237,10 @@ module tw_frame_merger #(
   // STATE UPDATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      close_frame_r <= '0;
-      close_next_r  <= FRAME_W'(1);
+      close_seq_r   <= '0;
       marker_seen_r <= '0;
     end else if (close_now) begin
-      close_frame_r <= close_next_r;
-      close_next_r  <= close_next_r + 1'b1;
+      close_seq_r   <= close_seq_r + 1'b1;
       marker_seen_r <= '0;
     end else if (|marker_take) begin
       marker_seen_r <= marker_seen_r | marker_take;
@@ -170,10 +249,10 @@ module tw_frame_merger #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      emit_frame_r <= '0;
+      emit_seq_r <= '0;
       phase_r <= PHASE_HEADER;
     end else if (send_trailer) begin
-      emit_frame_r <= emit_frame_r + 1'b1;
+      emit_seq_r <= emit_seq_r + 1'b1;
       phase_r <= PHASE_HEADER;
     end else if (send_header) begin
       phase_r <= PHASE_BODY;
@@ -214,7 +293,11 @@ module tw_frame_merger #(
 
   // ASSERTIONS
   logic [FRAME_W-1:0] last_number_r;
+  logic last_was_event_r;
   logic header_seen_r;
+  logic [ITEM_SEQ_W-1:0] emit_lag;
+
+  assign emit_lag = close_seq_r - emit_seq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) header_seen_r <= 1'b0;
@@ -222,7 +305,10 @@ module tw_frame_merger #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (send_header) last_number_r <= seq_number;
+    if (send_header) begin
+      last_number_r <= seq_number;
+      last_was_event_r <= seq_is_event;
+    end
   end
 
   output_stable :
@@ -243,15 +329,20 @@ module tw_frame_merger #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~hit_eligible) == '0);
 
   emit_not_ahead_of_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_frame_r <= close_frame_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !emit_lag[ITEM_SEQ_W-1]);
 
-  close_next_tracks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_next_r == close_frame_r + 1'b1);
-
-  header_numbers_step :
+  frame_numbers_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send_header && header_seen_r |->
+      send_header && header_seen_r && !seq_is_event && !last_was_event_r |->
       header_word[FRAME_W-1:0] == last_number_r + 1'b1);
+
+  event_numbers_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_header && header_seen_r && seq_is_event && last_was_event_r |->
+      header_word[FRAME_W-1:0] != last_number_r);
+
+  close_item_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |marker_take |-> close_valid);
 
   first_header_is_frame_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

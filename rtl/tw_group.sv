@@ -16,6 +16,15 @@ module tw_group #(
     output logic                                             o_word_valid,
     output tw_pkg::grp_word_t                                o_word,
     input  logic                                             i_word_ready,
+    // readout queue and readout mode
+    input  logic                                             i_item_valid,
+    input  tw_pkg::item_t                                    i_item,
+    output logic                                             o_item_pop,
+    input  logic                                             i_stale_valid,
+    input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp,
+    input  tw_pkg::readout_e                                 i_readout,
+    input  logic              [         tw_pkg::STAMP_W-1:0] i_switch_stamp,
+    input  logic                                             i_switch_recent,
     // status
     output logic              [CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
     output logic              [                CHANNELS-1:0] o_enc_err,
@@ -101,10 +110,37 @@ module tw_group #(
   );
 
   // FULL BUFFER
-  // A full buffer drops the arbiter's record and counts it lost instead of
-  // stalling. A stall would hold records of an unfinished frame in the FIFOs,
-  // so the frame could never pass and the buffer never free.
-  assign discard = arb_valid && !buf_ready;
+  // A record taken in triggerless mode that finds the buffer full is dropped
+  // and counted instead of stalling. A stall would hold records of an
+  // unfinished frame in the FIFOs, so the frame could never pass and the
+  // buffer never free. A record taken in triggered mode stalls the arbiter,
+  // since the stale horizon and the window starts free the buffer without
+  // waiting for it. The mode is the one in force at the record's stamp.
+  logic rec_triggered;
+  logic rec_after_switch;
+  logic rec_held_r;
+  logic rec_aged_r;
+  logic [STAMP_W-1:0] rec_age_next;
+
+  assign rec_after_switch = !i_switch_recent || stamp_older(i_switch_stamp, arb_rec.rec.stamp);
+  assign rec_triggered = rec_after_switch ? (i_readout == READOUT_TRIGGERED)
+      : (i_readout == READOUT_TRIGGERLESS);
+
+  // A record held at the full buffer ages like a FIFO head. Its age is taken
+  // a cycle ahead and counts only while the same record is still held.
+  assign rec_age_next = count16 + 1'b1 - arb_rec.rec.stamp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_held_r <= 1'b0;
+      rec_aged_r <= 1'b0;
+    end else begin
+      rec_held_r <= arb_valid && !arb_ready;
+      rec_aged_r <= (rec_age_next >= STAMP_W'(AGE_LIMIT));
+    end
+  end
+
+  assign discard = arb_valid && !buf_ready && (!rec_triggered || (rec_held_r && rec_aged_r));
   assign arb_ready = lookup_ready || discard;
 
   // LOOKUP
@@ -131,7 +167,7 @@ module tw_group #(
   // Both inputs are stamps, so a value a cycle old stays conservative.
   always_comb begin
     oldest_nxt = arb_oldest;
-    if (lookup_busy && ((count16 - lookup_oldest) > (count16 - arb_oldest))) begin
+    if (lookup_busy && stamp_older(lookup_oldest, arb_oldest)) begin
       oldest_nxt = lookup_oldest;
     end
   end
@@ -155,7 +191,12 @@ module tw_group #(
       .i_oldest_stamp(oldest_r),
       .o_word_valid  (o_word_valid),
       .o_word        (o_word),
-      .i_word_ready  (i_word_ready)
+      .i_word_ready  (i_word_ready),
+      .i_item_valid  (i_item_valid),
+      .i_item        (i_item),
+      .o_item_pop    (o_item_pop),
+      .i_stale_valid (i_stale_valid),
+      .i_stale_stamp (i_stale_stamp)
   );
 
   // ASSERTIONS

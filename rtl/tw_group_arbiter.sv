@@ -24,6 +24,7 @@ module tw_group_arbiter #(
   import tw_pkg::CHAN_W;
   import tw_pkg::AGE_LIMIT;
   import tw_pkg::FE_LATENCY;
+  import tw_pkg::stamp_older;
 
   localparam int INDEX_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int AGE_LIMIT_LOG2 = $clog2(AGE_LIMIT);
@@ -49,8 +50,9 @@ module tw_group_arbiter #(
     $error("tw_group_arbiter: AGE_LIMIT must be a power of two below the stamp range");
   end
 
+  // Ages stay below 2^15, so the package's wrapped stamp order ranks them too.
   function automatic stamp_t older(input stamp_t age_a, input stamp_t age_b);
-    return (age_a > age_b) ? age_a : age_b;
+    return stamp_older(age_b, age_a) ? age_a : age_b;
   endfunction
 
   // Reference age check for the assertions

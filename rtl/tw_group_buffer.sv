@@ -7,17 +7,23 @@ module tw_group_buffer #(
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // The frame number above the 20-bit buffer stamp plays no part here.
     input  logic              [tw_pkg::COUNT_W-1:0] i_count,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                    i_hit_valid,
     input  tw_pkg::conv_hit_t                       i_hit,
     output logic                                    o_ready,
     input  logic              [tw_pkg::STAMP_W-1:0] i_oldest_stamp,
     output logic                                    o_word_valid,
     output tw_pkg::grp_word_t                       o_word,
-    input  logic                                    i_word_ready
+    input  logic                                    i_word_ready,
+    // readout queue
+    input  logic                                    i_item_valid,
+    input  tw_pkg::item_t                           i_item,
+    output logic                                    o_item_pop,
+    input  logic                                    i_stale_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The stale horizon is used at index resolution.
+    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   // WIDTHS AND TYPES
@@ -27,7 +33,7 @@ module tw_group_buffer #(
   localparam int SHORT_W = tw_pkg::STAMP_W;
   localparam int STEP_W = $clog2(INDEX_STEP);
   localparam int INDEX_W = $clog2(INDEX_ENTRIES);
-  localparam int TAG_W = STAMP_W - STEP_W - INDEX_W;
+  localparam int SLOT_W = STAMP_W - STEP_W;
   localparam int SEQ_W = tw_pkg::SEQ_W;
   localparam int CYCLE_W = tw_pkg::CYCLE_W;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
@@ -35,6 +41,7 @@ module tw_group_buffer #(
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [SLOT_W-1:0] slot_t;
 
   typedef enum logic {
     SCAN_FRAME  = 1'b0,
@@ -49,18 +56,14 @@ module tw_group_buffer #(
     scan_kind_e kind;
   } scan_req_t;
 
-  typedef struct packed {
-    logic valid;
-    logic [TAG_W-1:0] tag;
-    ptr_t ptr;
-  } index_entry_t;
 
   typedef struct packed {
     logic marker;
     scan_req_t req;
   } token_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
+    STATE_WAIT,
     STATE_LOOKUP,
     STATE_START,
     STATE_LIMIT,
@@ -134,49 +137,78 @@ module tw_group_buffer #(
   end
 
   // TIME INDEX
-  // The entry for stamp a holds the write pointer seen while the write stage
-  // count equals a, before that cycle's write.
-  logic [        PTR_W-1:0] index_ptr     [INDEX_ENTRIES];
-  logic [        TAG_W-1:0] index_tags    [INDEX_ENTRIES];
-  logic [INDEX_ENTRIES-1:0] index_valid_r;
-  logic                     index_load;
-  logic [      INDEX_W-1:0] index_waddr;
+  // The entry of slot a (stamps 64 a to 64 a + 63) holds the write pointer
+  // seen while the write stage count equals 64 a, before that cycle's write.
+  // Entries are written in slot order, so an entry is known to hold the slot
+  // asked for when that slot is among the last loads, and no tag is stored.
+  slot_t                  last_slot_r;  // slot of the newest entry
+  logic   [    INDEX_W:0] loads_r;  // entries written since reset, saturating
+  logic                   index_load;
+  logic   [  INDEX_W-1:0] index_waddr;
 
   assign index_load  = (in_count_r[STEP_W-1:0] == '0);
   assign index_waddr = in_count_r[STEP_W+:INDEX_W];
 
   always_ff @(posedge i_clk) begin
-    if (index_load) begin
-      index_ptr[index_waddr]  <= wr_ptr_r;
-      index_tags[index_waddr] <= in_count_r[STAMP_W-1-:TAG_W];
+    if (!i_rst_n) begin
+      last_slot_r <= '0;
+      loads_r <= '0;
+    end else if (index_load) begin
+      last_slot_r <= in_count_r[STAMP_W-1:STEP_W];
+      if (!loads_r[INDEX_W]) begin
+        loads_r <= loads_r + 1'b1;
+      end
     end
   end
+
+  // Index read, with its own stage
+  scan_state_e         state_r;
+  scan_req_t           req_r;
+  slot_t               read_slot;
+  slot_t               read_age;
+  logic                index_read;
+  logic                index_rd_valid_r;
+  ptr_t                index_rd_ptr;
+
+  // While waiting in event mode the port looks up the stale horizon.
+  logic stale_valid_r;
+  logic cursor_valid;
+
+  always_comb begin
+    case (state_r)
+      STATE_WAIT: read_slot = i_stale_stamp[STAMP_W-1:STEP_W];
+      STATE_LOOKUP: read_slot = req_r.start[STAMP_W-1:STEP_W];
+      default: read_slot = req_r.stop[STAMP_W-1:STEP_W];
+    endcase
+  end
+
+  assign index_read = (state_r == STATE_WAIT) || (state_r == STATE_LOOKUP) || (state_r == STATE_START);
+  assign read_age = last_slot_r - read_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      index_valid_r <= '0;
-    end else if (index_load) begin
-      index_valid_r[index_waddr] <= 1'b1;
+      stale_valid_r <= 1'b0;
+      index_rd_valid_r <= 1'b0;
+    end else begin
+      stale_valid_r <= (state_r == STATE_WAIT) && i_stale_valid && !cursor_valid;
+      if (index_read) begin
+        index_rd_valid_r <= (SLOT_W'(read_age) < SLOT_W'(loads_r));
+      end
     end
   end
 
-  // Index read, a 256-way mux with its own stage
-  scan_state_e                state_r;
-  scan_req_t                  req_r;
-  logic         [INDEX_W-1:0] index_raddr;
-  logic                       index_read;
-  index_entry_t               index_rd_r;
-
-  assign index_read = (state_r == STATE_LOOKUP) || (state_r == STATE_START);
-  assign index_raddr = (state_r == STATE_LOOKUP) ? req_r.start[STEP_W+:INDEX_W] : req_r.stop[STEP_W+:INDEX_W];
-
-  always_ff @(posedge i_clk) begin
-    if (index_read) begin
-      index_rd_r.valid <= index_valid_r[index_raddr];
-      index_rd_r.tag   <= index_tags[index_raddr];
-      index_rd_r.ptr   <= index_ptr[index_raddr];
-    end
-  end
+  tw_ram_1r1w #(
+      .DEPTH(INDEX_ENTRIES),
+      .WIDTH(PTR_W)
+  ) u_index (
+      .i_clk  (i_clk),
+      .i_we   (index_load),
+      .i_waddr(index_waddr),
+      .i_wdata(wr_ptr_r),
+      .i_re   (index_read),
+      .i_raddr(read_slot[INDEX_W-1:0]),
+      .o_rdata(index_rd_ptr)
+  );
 
   // SPAN COMPLETION
   // The oldest stamp is widened one stage after the input register, so it is
@@ -205,11 +237,17 @@ module tw_group_buffer #(
   logic                  issue_read;
   logic                  issue_marker;
   logic                  entry_usable;
-  logic      [TAG_W-1:0] lookup_tag;
   ptr_t                  start_ptr;
   logic                  limit_capture;
   logic                  limit_lost;
-  scan_req_t             next_req;
+  logic                  cursor_event;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the frame bits inside the buffer stamp name a frame's start.
+  logic [tw_pkg::FRAME_W-1:0] cursor_frame;
+  logic [tw_pkg::FRAME_W-1:0] cursor_frame_next;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  load_req;
+  scan_req_t             cursor_req;
 
   logic                  rd0_valid_r;
   token_t                rd0_r;
@@ -225,28 +263,49 @@ module tw_group_buffer #(
 
   // A looked-up entry is used only when it was written for this stamp and lies
   // between the head and the write pointer; otherwise the scan starts at the head.
-  assign lookup_tag = (state_r == STATE_START) ? req_r.start[STAMP_W-1-:TAG_W]
-      : req_r.stop[STAMP_W-1-:TAG_W];
-  assign entry_usable = index_rd_r.valid && (index_rd_r.tag == lookup_tag)
-      && ((index_rd_r.ptr - head_r) <= used);
-  assign start_ptr = entry_usable ? index_rd_r.ptr : head_r;
+  assign entry_usable = index_rd_valid_r && ((index_rd_ptr - head_r) <= used);
+  assign start_ptr = entry_usable ? index_rd_ptr : head_r;
 
   // Free limit: the write pointer at the stop stamp, taken live from the
   // write stage or from the index when the write stage is already past it.
-  assign limit_capture = !limit_known_r && (in_count_r == req_r.stop);
+  // A window frees nothing past its own start, because the next window may
+  // start anywhere after it.
+  assign limit_capture = !limit_known_r && (req_r.kind == SCAN_FRAME) && (in_count_r == req_r.stop);
   assign limit_lost = !entry_usable && !at_or_after(req_r.stop, in_count_r);
 
+  // READOUT SEQUENCE
+  tw_item_cursor u_cursor (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_count     (i_count),
+      .i_item_valid(i_item_valid),
+      .i_item      (i_item),
+      .o_item_pop  (o_item_pop),
+      .o_valid     (cursor_valid),
+      .o_is_event  (cursor_event),
+      .o_frame     (cursor_frame),
+      .o_frame_next(cursor_frame_next),
+      .i_done      (issue_marker)
+  );
+
+  assign load_req = (state_r == STATE_WAIT) && cursor_valid;
+
   always_comb begin
-    next_req = req_r;
-    next_req.start = req_r.stop;
-    next_req.stop = req_r.stop + stamp_t'(tw_pkg::FRAME_CYCLES);
-    next_req.seq = req_r.seq + 1'b1;
-    next_req.kind = SCAN_FRAME;
+    cursor_req.seq = req_r.seq;
+    if (cursor_event) begin
+      cursor_req.start = i_item.start;
+      cursor_req.stop = i_item.stop;
+      cursor_req.kind = SCAN_WINDOW;
+    end else begin
+      cursor_req.start = {cursor_frame[STAMP_W-CYCLE_W-1:0], {CYCLE_W{1'b0}}};
+      cursor_req.stop = cursor_req.start + stamp_t'(tw_pkg::FRAME_CYCLES);
+      cursor_req.kind = SCAN_FRAME;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= STATE_LOOKUP;
+      state_r <= STATE_WAIT;
       req_r.start <= '0;
       req_r.stop <= stamp_t'(tw_pkg::FRAME_CYCLES);
       req_r.seq <= '0;
@@ -256,6 +315,12 @@ module tw_group_buffer #(
       end_latched_r <= 1'b0;
     end else begin
       case (state_r)
+        STATE_WAIT: begin
+          if (load_req) begin
+            req_r <= cursor_req;
+            state_r <= STATE_LOOKUP;
+          end
+        end
         STATE_LOOKUP: state_r <= STATE_START;
         STATE_START: begin
           scan_ptr_r <= start_ptr;
@@ -271,9 +336,9 @@ module tw_group_buffer #(
             scan_ptr_r <= scan_ptr_r + 1'b1;
           end
           if (issue_marker) begin
-            req_r <= next_req;
+            req_r.seq <= req_r.seq + 1'b1;
             end_latched_r <= 1'b0;
-            state_r <= STATE_LOOKUP;
+            state_r <= STATE_WAIT;
           end
         end
       endcase
@@ -289,9 +354,12 @@ module tw_group_buffer #(
     end else if (limit_capture) begin
       limit_r <= wr_ptr_r;
       limit_known_r <= 1'b1;
+    end else if ((state_r == STATE_START) && (req_r.kind == SCAN_WINDOW)) begin
+      limit_r <= start_ptr;
+      limit_known_r <= 1'b1;
     end else if ((state_r == STATE_LIMIT) && !limit_known_r) begin
       if (entry_usable) begin
-        limit_r <= index_rd_r.ptr;
+        limit_r <= index_rd_ptr;
         limit_known_r <= 1'b1;
       end else if (limit_lost) begin
         limit_r <= scan_ptr_r;
@@ -305,15 +373,21 @@ module tw_group_buffer #(
   // rewind to its own index entry.
   ptr_t head_nxt;
   logic head_load;
+  logic stale_move;
 
   always_comb begin
     head_nxt = scan_ptr_r;
     if (limit_known_r && ((scan_ptr_r - head_r) > (limit_r - head_r))) begin
       head_nxt = limit_r;
     end
+    if (state_r != STATE_RUN) begin
+      head_nxt = stale_move ? index_rd_ptr : head_r;
+    end
   end
 
-  assign head_load = (state_r == STATE_RUN);
+  // Waiting for a trigger, the head moves up to the stale horizon.
+  assign stale_move = stale_valid_r && entry_usable;
+  assign head_load = (state_r == STATE_RUN) || stale_move;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

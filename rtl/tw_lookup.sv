@@ -203,14 +203,8 @@ module tw_lookup
   // OLDEST STAMP
   // Entry k holds the oldest stamp of slots 0 to k. Every slot moves on each
   // cycle, so entry k takes entry k-1 against the record entering slot 0.
-  // Stamps in flight lie within 2^15 of each other, so their wrapped
-  // difference orders them by age.
-  function automatic logic stamp_older(input logic [STAMP_W-1:0] first,
-                                       input logic [STAMP_W-1:0] second);
-    logic [STAMP_W-1:0] difference;
-    difference = second - first;
-    return !difference[STAMP_W-1];
-  endfunction
+  // Stamps in flight lie within 2^15 of each other, so the package's
+  // wrapped order applies.
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

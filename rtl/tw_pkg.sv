@@ -193,6 +193,41 @@ package tw_pkg;
     logic [WIDTH_W-1:0] width;
   } grp_word_t;
 
+  // TRIGGERED READOUT
+  localparam int TRIG_DEPTH = 16;  // triggers waiting for their event
+  localparam int ITEM_DEPTH = 32;  // triggers and readout switches
+  localparam int ITEM_PTR_W = $clog2(ITEM_DEPTH) + 1;
+  localparam int TRIG_STAMP_LATENCY = 2;  // pin to edge detect
+  localparam int TRIG_PUSH_LATENCY = 4;  // trigger cycle to its queue write
+  localparam int EVENT_DEADLINE = 1024;  // added to TRIG_WIN
+  localparam int STALE_MARGIN = 16;  // cycles kept before the oldest reachable window start
+
+  typedef enum logic [1:0] {
+    ITEM_EVENT     = 2'd0,
+    ITEM_TO_EVENTS = 2'd1,  // frames end at the boundary in number
+    ITEM_TO_FRAMES = 2'd2   // frames start again at the frame in number
+  } item_kind_e;
+
+  // Readout queue entry. For a switch, number holds the frame and start the
+  // boundary stamp.
+  typedef struct packed {
+    item_kind_e kind;
+    logic cut;
+    logic [BUF_STAMP_W-1:0] start;
+    logic [BUF_STAMP_W-1:0] stop;
+    logic [BUF_STAMP_W-1:0] trig_stamp;
+    logic [TRIG_WIN_W-1:0] trig_win;
+    logic [EVENT_W-1:0] number;
+  } item_t;
+
+  // Order of two stamps taken modulo 2^16, exact while they lie within 2^15
+  function automatic logic stamp_older(input logic [STAMP_W-1:0] first,
+                                       input logic [STAMP_W-1:0] second);
+    logic [STAMP_W-1:0] difference;
+    difference = second - first;
+    return !difference[STAMP_W-1];
+  endfunction
+
   // TABLE STORE PORTS
   typedef struct packed {
     logic valid;

@@ -11,9 +11,11 @@ rtl/tw_chan_fifo.sv
 rtl/tw_channel.sv
 rtl/tw_group_arbiter.sv
 rtl/tw_lookup.sv
+rtl/tw_item_cursor.sv
 rtl/tw_group_buffer.sv
 rtl/tw_group.sv
 rtl/tw_table_store.sv
+rtl/tw_trigger.sv
 rtl/tw_frame_merger.sv
 rtl/tw_loss_sum.sv
 rtl/tw_formatter.sv

@@ -55,6 +55,7 @@ module tw_tdc #(
   logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc;
   logic [NUM_CHANNELS-1:0] enc_err;
   logic trig_seen;
+  logic trig_lost;
 
   tw_apb_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -78,7 +79,7 @@ module tw_tdc #(
       .i_lost_inc    (lost_inc),
       .i_enc_err     (enc_err),
       .i_trig_seen   (trig_seen),
-      .i_trig_lost   (1'b0),
+      .i_trig_lost   (trig_lost),
       .i_cal_channel ('0),
       .i_cal_state   ('0),
       .i_cal_abandon (1'b0),
@@ -121,6 +122,41 @@ module tw_tdc #(
     end
   end
 
+  // TRIGGER AND READOUT QUEUE
+  localparam int CLOSE_PORT = NUM_GROUPS;
+  localparam int EMIT_PORT = NUM_GROUPS + 1;
+
+  logic [NUM_GROUPS+1:0] item_valid;
+  item_t [NUM_GROUPS+1:0] item;
+  logic [NUM_GROUPS+1:0] item_pop;
+  logic [NUM_GROUPS-1:0] stale_valid;
+  logic [BUF_STAMP_W-1:0] stale_stamp;
+  readout_e record_readout;
+  logic [STAMP_W-1:0] switch_stamp;
+  logic switch_recent;
+
+  tw_trigger #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_trigger (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_count        (count),
+      .i_trigger      (i_trigger),
+      .i_readout      (cfg.readout),
+      .i_trig_lat     (cfg.trig_lat),
+      .i_trig_win     (cfg.trig_win),
+      .o_trig_seen    (trig_seen),
+      .o_trig_lost    (trig_lost),
+      .o_item_valid   (item_valid),
+      .o_item         (item),
+      .i_item_pop     (item_pop),
+      .o_stale_valid  (stale_valid),
+      .o_stale_stamp  (stale_stamp),
+      .o_readout      (record_readout),
+      .o_switch_stamp (switch_stamp),
+      .o_switch_recent(switch_recent)
+  );
+
   // GROUPS
   tbl_req_t [NUM_GROUPS-1:0] tbl_req;
   tbl_rsp_t [NUM_GROUPS-1:0] tbl_rsp;
@@ -150,6 +186,14 @@ module tw_tdc #(
         .o_word_valid   (grp_valid[group]),
         .o_word         (grp_word[group]),
         .i_word_ready   (grp_ready[group]),
+        .i_item_valid   (item_valid[group]),
+        .i_item         (item[group]),
+        .o_item_pop     (item_pop[group]),
+        .i_stale_valid  (stale_valid[group]),
+        .i_stale_stamp  (stale_stamp),
+        .i_readout      (record_readout),
+        .i_switch_stamp (switch_stamp),
+        .i_switch_recent(switch_recent),
         .o_lost_inc     (group_lost[FIRST+:GROUP_SIZE]),
         .o_enc_err      (enc_err[FIRST+:GROUP_SIZE]),
         .o_snoop_valid  (snoop_valid[group]),
@@ -199,7 +243,13 @@ module tw_tdc #(
       .o_word_valid (merge_valid),
       .o_word       (merge_word),
       .i_word_ready (merge_ready),
-      .o_drain_lost (drain_lost)
+      .o_drain_lost (drain_lost),
+      .i_close_item_valid(item_valid[CLOSE_PORT]),
+      .i_close_item      (item[CLOSE_PORT]),
+      .o_close_item_pop  (item_pop[CLOSE_PORT]),
+      .i_emit_item_valid (item_valid[EMIT_PORT]),
+      .i_emit_item       (item[EMIT_PORT]),
+      .o_emit_item_pop   (item_pop[EMIT_PORT])
   );
 
   // LOSS ACCOUNTING
@@ -234,27 +284,6 @@ module tw_tdc #(
       .o_axis_tlast (o_axis_tlast),
       .i_axis_tready(i_axis_tready)
   );
-
-  // TRIGGER INPUT
-  logic trigger_sync;
-  logic trigger_sync_r;
-
-  tw_sync u_trigger_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_async(i_trigger),
-      .o_sync (trigger_sync)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trigger_sync_r <= 1'b0;
-    end else begin
-      trigger_sync_r <= trigger_sync;
-    end
-  end
-
-  assign trig_seen = trigger_sync & ~trigger_sync_r;
 
   // UNUSED UNTIL THE POWER CONTROLLER AND ENGINE ARE BUILT
   logic unused;

@@ -1,4 +1,4 @@
-// Testbench of the group buffer against a frame model of the hit stream.
+// Testbench of the group buffer against a frame and window model of the hit stream.
 module tb_group_buffer;
 
   import tw_pkg::*;
@@ -26,6 +26,13 @@ module tb_group_buffer;
   int quiet = 0;  // cycles without hits at the start of the run
   int reset_cycle = 0;  // one more reset at this cycle, 0 for none
   int lossless = 0;  // fail on any hit that ages out
+  int windows = 0;  // triggered readout: window scans instead of frames
+  int trig_lat = 2000;
+  int trig_win = 500;
+  int trig_rate = 2;  // trigger chance per cycle, per mille
+  int trig_gap = 0;  // quiet cycles without triggers in the middle of the run
+  longint count_start = 0;  // count after reset, to put the stamp wrap inside a run
+  int never_full = 0;  // fail when the buffer ever refuses a hit
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -38,6 +45,11 @@ module tb_group_buffer;
   logic word_valid;
   grp_word_t word;
   logic word_ready;
+  logic item_valid;
+  item_t item;
+  logic item_pop;
+  logic stale_valid;
+  logic [BUF_STAMP_W-1:0] stale_stamp;
 
   tw_group_buffer u_dut (
       .i_clk         (clk),
@@ -49,7 +61,12 @@ module tb_group_buffer;
       .i_oldest_stamp(oldest_stamp),
       .o_word_valid  (word_valid),
       .o_word        (word),
-      .i_word_ready  (word_ready)
+      .i_word_ready  (word_ready),
+      .i_item_valid  (item_valid),
+      .i_item        (item),
+      .o_item_pop    (item_pop),
+      .i_stale_valid (stale_valid),
+      .i_stale_stamp (stale_stamp)
   );
 
   always #1 clk = ~clk;
@@ -77,6 +94,31 @@ module tb_group_buffer;
   longint oldest_history[HISTORY];
 
   longint now;
+
+  // WINDOW MODEL
+  // A window is [start, stop) in full cycles. The buffer's queue port sees a
+  // window once it has ended, as the trigger unit releases it.
+  typedef struct {
+    longint start;
+    longint stop;
+    longint release_at;
+  } window_t;
+
+  typedef struct {
+    longint    stamp;
+    conv_hit_t hit;
+  } seen_t;
+
+  window_t window_q[$];  // not yet popped by the buffer
+  window_t open_q[$];  // popped or pending, in order, not yet checked
+  seen_t seen_q[$];  // every presented hit still reachable by a window
+  grp_word_t got_q[$];  // words of the open window
+  bit token_sent;
+  bit pop_seen;
+  longint windows_made = 0;
+  longint windows_checked = 0;
+  longint window_hits = 0;
+  longint window_words = 0;
   longint total;
   int errors = 0;
   int hits_sent = 0;
@@ -130,6 +172,11 @@ module tb_group_buffer;
   // Hit reaches the buffer port: it belongs to its frame in arrival order
   function automatic void model_present(conv_hit_t h, longint stamp);
     longint frame = stamp / FRAME_CYCLES;
+    if (windows != 0) begin
+      seen_q.push_back('{stamp: stamp, hit: h});
+      hits_sent++;
+      return;
+    end
     if (frame < frame_now) begin
       $error("hit stamped %0d of frame %0d presented after that frame's marker", stamp, frame);
       errors++;
@@ -140,8 +187,133 @@ module tb_group_buffer;
     hits_sent++;
   endfunction
 
+  // The words of one window, per channel in arrival order, against every
+  // presented hit stamped inside it.
+  function automatic void check_window(window_t win);
+    grp_word_t expected[$];
+    foreach (seen_q[i]) begin
+      if (seen_q[i].stamp >= win.start && seen_q[i].stamp < win.stop) begin
+        grp_word_t w;
+        w = '0;
+        w.seq = SEQ_W'(windows_checked);
+        w.channel = seen_q[i].hit.channel;
+        w.edge_type = seen_q[i].hit.edge_type;
+        w.flags = seen_q[i].hit.flags;
+        w.coarse = CYCLE_W'((seen_q[i].stamp - win.start) % (1 << BUF_STAMP_W));
+        w.fine = seen_q[i].hit.fine;
+        w.width = seen_q[i].hit.width;
+        expected.push_back(w);
+      end
+    end
+    window_hits += expected.size();
+    if (expected.size() != got_q.size()) begin
+      $error("window %0d [%0d, %0d): %0d words, expected %0d", windows_checked, win.start,
+             win.stop, got_q.size(), expected.size());
+      errors++;
+    end
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      grp_word_t want[$];
+      grp_word_t have[$];
+      foreach (expected[i]) if (expected[i].channel == channel_id[ch]) want.push_back(expected[i]);
+      foreach (got_q[i]) if (got_q[i].channel == channel_id[ch]) have.push_back(got_q[i]);
+      if (want.size() == have.size()) begin
+        foreach (want[i]) begin
+          if (want[i] !== have[i]) begin
+            $error("window %0d channel %0d word %0d: got %p, expected %p", windows_checked,
+                   channel_id[ch], i, have[i], want[i]);
+            errors++;
+          end
+        end
+      end
+    end
+    got_q.delete();
+    windows_checked++;
+    // Later windows never start before this one
+    while (seen_q.size() != 0 && seen_q[0].stamp < win.start) void'(seen_q.pop_front());
+  endfunction
+
+  function automatic void check_window_word(grp_word_t w);
+    window_t win;
+    if (open_q.size() == 0) begin
+      $error("word with no window open: %p", w);
+      errors++;
+      return;
+    end
+    if (w.seq != SEQ_W'(windows_checked)) begin
+      $error("word of seq %0d while window %0d is open", w.seq, windows_checked);
+      errors++;
+      return;
+    end
+    if (!w.marker) begin
+      got_q.push_back(w);
+      window_words++;
+      return;
+    end
+    win = open_q.pop_front();
+    if (now < win.stop) begin
+      $error("marker of window %0d at count %0d, before its end %0d", windows_checked, now,
+             win.stop);
+      errors++;
+    end
+    markers_checked++;
+    check_window(win);
+  endfunction
+
+  // Triggers, the queue port and the stale horizon, driven between clock edges
+  task automatic window_cycle(bit traffic);
+    if (pop_seen) begin
+      if (!token_sent) token_sent = 1'b1;
+      else void'(window_q.pop_front());
+      pop_seen = 1'b0;
+    end
+    // At most TRIG_DEPTH triggers wait for their event, as in the trigger FIFO
+    if (traffic && !(trig_gap != 0 && total >= cycles / 3 && total < cycles / 3 + trig_gap)
+        && $urandom_range(999) < trig_rate && open_q.size() < TRIG_DEPTH) begin
+      // Windows are cut at the switch to events, taken at the run's start
+      window_t win;
+      win.start = now - trig_lat;
+      win.stop = win.start + trig_win;
+      if (win.start < count_start) win.start = count_start;
+      if (win.stop < win.start) win.stop = win.start;
+      win.release_at = ((win.stop > now) ? win.stop : now) + 2;
+      window_q.push_back(win);
+      open_q.push_back(win);
+      windows_made++;
+    end
+    // Hits before the oldest reachable window start can no longer match
+    begin
+      longint horizon = now - trig_lat - 64;
+      if (open_q.size() != 0 && open_q[0].start < horizon) horizon = open_q[0].start;
+      while (seen_q.size() != 0 && seen_q[0].stamp < horizon) void'(seen_q.pop_front());
+    end
+    item = '0;
+    item_valid = 1'b0;
+    if (!token_sent) begin
+      item_valid = 1'b1;
+      item.kind = ITEM_TO_EVENTS;
+      // The buffer leaves reset at frame 0 whatever the count says.
+      item.number = '0;
+    end else if (window_q.size() != 0 && window_q[0].release_at <= now) begin
+      item_valid = 1'b1;
+      item.kind = ITEM_EVENT;
+      item.start = BUF_STAMP_W'(window_q[0].start);
+      item.stop = BUF_STAMP_W'(window_q[0].stop);
+      item.trig_win = TRIG_WIN_W'(trig_win);
+    end
+    stale_valid = token_sent && (window_q.size() == 0);
+    stale_stamp = BUF_STAMP_W'(now - trig_lat - STALE_MARGIN);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && item_pop) pop_seen <= 1'b1;
+  end
+
   function automatic void check_word(grp_word_t w);
     longint key;
+    if (windows != 0) begin
+      check_window_word(w);
+      return;
+    end
     if (w.seq != SEQ_W'(frame_now)) begin
       $error("word of seq %0d while frame %0d is open (marker %0b)", w.seq, frame_now, w.marker);
       errors++;
@@ -304,6 +476,16 @@ module tb_group_buffer;
     void'($value$plusargs("quiet=%d", quiet));
     void'($value$plusargs("reset_cycle=%d", reset_cycle));
     void'($value$plusargs("lossless=%d", lossless));
+    void'($value$plusargs("windows=%d", windows));
+    void'($value$plusargs("trig_lat=%d", trig_lat));
+    void'($value$plusargs("trig_win=%d", trig_win));
+    void'($value$plusargs("trig_rate=%d", trig_rate));
+    void'($value$plusargs("trig_gap=%d", trig_gap));
+    void'($value$plusargs("count_start=%d", count_start));
+    void'($value$plusargs("never_full=%d", never_full));
+    if (windows != 0 && (resets != 0 || reset_cycle != 0)) begin
+      $fatal(1, "window runs take no resets");
+    end
     if (lookup_latency < 1 || lookup_latency > LOOKUP_SLOTS || oldest_lag >= HISTORY) begin
       $fatal(1, "bad settings: lat %0d lag %0d", lookup_latency, oldest_lag);
     end
@@ -330,8 +512,15 @@ module tb_group_buffer;
     hit = make_hit(0, longint'($urandom));
     oldest_stamp = '0;
     word_ready = 1'b0;
+    item_valid = 1'b0;
+    item = '0;
+    stale_valid = 1'b0;
+    stale_stamp = '0;
+    pop_seen = 1'b0;
+    token_sent = (windows == 0);
     clear_model();
-    now   = 0;
+    now   = (windows != 0) ? count_start : 0;
+    count = COUNT_W'(now);
     total = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -366,7 +555,8 @@ module tb_group_buffer;
       end
 
       count = COUNT_W'(now);
-      if (ready === 1'b0) ready_low_cycles++;
+      if (ready === 1'b0 && total > 16) ready_low_cycles++;
+      if (windows != 0) window_cycle(traffic);
       sink_cycle(traffic);
       source_cycle(traffic);
       if (now == 0 && first_hit != 0 && traffic) begin
@@ -379,9 +569,11 @@ module tb_group_buffer;
         drain_start = now;
         drain_frame = (now + 2 * TOT_MAX_LIMIT + 64) / FRAME_CYCLES + 1;
       end
-      if (drain_start >= 0 && frame_now > drain_frame) break;
+      if (windows == 0 && drain_start >= 0 && frame_now > drain_frame) break;
+      if (windows != 0 && drain_start >= 0 && open_q.size() == 0) break;
       if (drain_start >= 0 && now - drain_start > 8 * FRAME_CYCLES + 2 * stall_max) begin
-        $fatal(1, "watchdog: frame %0d still open at count %0d", frame_now, now);
+        $fatal(1, "watchdog: frame %0d or window %0d still open at count %0d", frame_now,
+               windows_checked, now);
       end
 
       @(negedge clk);
@@ -403,6 +595,22 @@ module tb_group_buffer;
     if (expect_full != 0 && ready_low_cycles == 0) begin
       $error("the buffer never filled");
       errors++;
+    end
+    if (windows != 0) begin
+      $display("windows %0d made, %0d checked, %0d hit words checked of %0d hits presented",
+               windows_made, windows_checked, window_words, hits_sent);
+      if (windows_checked != windows_made || window_words != window_hits) begin
+        $error("windows %0d of %0d checked, %0d words against %0d expected", windows_checked,
+               windows_made, window_words, window_hits);
+        errors++;
+      end
+      if (never_full != 0 && ready_low_cycles != 0) begin
+        $error("the buffer refused hits for %0d cycles in a run that must not fill it",
+               ready_low_cycles);
+        errors++;
+      end
+      hits_checked = window_words;
+      hits_sent = hits_checked;
     end
     $display("hits sent %0d, checked %0d, cut by reset %0d, markers %0d", hits_sent, hits_checked,
              hits_cut, markers_checked);

@@ -1,0 +1,431 @@
+// Trigger input, event numbering and the readout queue shared by the groups and the merger.
+module tw_trigger #(
+    parameter int NUM_GROUPS = 8,
+    parameter int CONSUMERS  = NUM_GROUPS + 2  // groups, then merger close and merger emit
+) (
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                          [tw_pkg::COUNT_W-1:0] i_count,
+    input  logic                                                i_trigger,
+    // active configuration
+    input  tw_pkg::readout_e                                    i_readout,
+    input  logic                       [tw_pkg::TRIG_LAT_W-1:0] i_trig_lat,
+    input  logic                       [tw_pkg::TRIG_WIN_W-1:0] i_trig_win,
+    // status
+    output logic                                                o_trig_seen,
+    output logic                                                o_trig_lost,
+    // readout queue, one read port per consumer
+    output logic                          [      CONSUMERS-1:0] o_item_valid,
+    output tw_pkg::item_t                 [      CONSUMERS-1:0] o_item,
+    input  logic                          [      CONSUMERS-1:0] i_item_pop,
+    // stale horizon for the group buffers
+    output logic                          [     NUM_GROUPS-1:0] o_stale_valid,
+    output logic                      [tw_pkg::BUF_STAMP_W-1:0] o_stale_stamp,
+    // readout mode of the records, for the full-buffer policy
+    output tw_pkg::readout_e                                    o_readout,
+    output logic                          [tw_pkg::STAMP_W-1:0] o_switch_stamp,
+    output logic                                                o_switch_recent
+);
+
+  import tw_pkg::*;
+
+  localparam int ADDR_W = $clog2(ITEM_DEPTH);
+  localparam int PTR_W = ITEM_PTR_W;
+  localparam int SPAN_W = TRIG_LAT_W + 1;
+  localparam int CUT_AGE_W = TRIG_LAT_W + 1;
+  localparam int SWITCH_AGE_W = 15;
+  localparam logic [CYCLE_W-1:0] EVENTS_CYCLE = CYCLE_W'(TRIG_PUSH_LATENCY - 1);
+  localparam logic [CYCLE_W-1:0] FRAMES_CYCLE = CYCLE_W'(TRIG_PUSH_LATENCY);
+  localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(FRAME_CYCLES - 1);
+
+  typedef logic [BUF_STAMP_W-1:0] stamp_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  function automatic logic at_or_after(input stamp_t stamp, input stamp_t mark);
+    stamp_t difference;
+    difference = stamp - mark;
+    return !difference[BUF_STAMP_W-1];
+  endfunction
+
+  stamp_t count20;
+  logic [CYCLE_W-1:0] count_cycle;
+  logic [FRAME_W-1:0] count_frame;
+  stamp_t boundary_stamp;
+
+  assign count20 = i_count[BUF_STAMP_W-1:0];
+  assign count_cycle = i_count[CYCLE_W-1:0];
+  assign count_frame = i_count[COUNT_W-1:CYCLE_W];
+  assign boundary_stamp = {count20[BUF_STAMP_W-1:CYCLE_W], {CYCLE_W{1'b0}}};
+
+  // EDGE DETECT
+  logic sync;
+  logic sync_r;
+
+  tw_sync u_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_trigger),
+      .o_sync (sync)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_r <= 1'b0;
+    end else begin
+      sync_r <= sync;
+    end
+  end
+
+  assign o_trig_seen = sync && !sync_r;
+
+  // PREVIOUS FRAME CONFIGURATION
+  // A trigger detected in the first cycles of a frame belongs to the frame
+  // before, so its latency and window come from here.
+  logic [TRIG_LAT_W-1:0] prev_lat_r;
+  logic [TRIG_WIN_W-1:0] prev_win_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_lat_r <= '0;
+      prev_win_r <= '0;
+    end else if (count_cycle == LAST_CYCLE) begin
+      prev_lat_r <= i_trig_lat;
+      prev_win_r <= i_trig_win;
+    end
+  end
+
+  // STAGE 1: STAMP AND NUMBER
+  logic                    s1_valid_r;
+  stamp_t                  s1_stamp_r;
+  logic [     EVENT_W-1:0] s1_number_r;
+  logic [  TRIG_LAT_W-1:0] s1_lat_r;
+  logic [  TRIG_WIN_W-1:0] s1_win_r;
+  logic [      SPAN_W-1:0] s1_span_r;  // window end minus trigger, two's complement
+  logic [     EVENT_W-1:0] number_r;
+  logic                    in_prev_frame;
+  logic [  TRIG_LAT_W-1:0] lat_at_trigger;
+  logic [  TRIG_WIN_W-1:0] win_at_trigger;
+
+  assign in_prev_frame = count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY);
+  assign lat_at_trigger = in_prev_frame ? prev_lat_r : i_trig_lat;
+  assign win_at_trigger = in_prev_frame ? prev_win_r : i_trig_win;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      number_r   <= '0;
+    end else begin
+      s1_valid_r <= o_trig_seen;
+      if (o_trig_seen) begin
+        number_r <= number_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_trig_seen) begin
+      s1_stamp_r  <= count20 - stamp_t'(TRIG_STAMP_LATENCY);
+      s1_number_r <= number_r;
+      s1_lat_r    <= lat_at_trigger;
+      s1_win_r    <= win_at_trigger;
+      s1_span_r   <= SPAN_W'(win_at_trigger) - SPAN_W'(lat_at_trigger);
+    end
+  end
+
+  // STAGE 2: RAW WINDOW
+  logic                  s2_valid_r;
+  stamp_t                s2_stamp_r;
+  logic [   EVENT_W-1:0] s2_number_r;
+  logic [TRIG_WIN_W-1:0] s2_win_r;
+  stamp_t                s2_start_r;
+  stamp_t                s2_stop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_stamp_r  <= s1_stamp_r;
+      s2_number_r <= s1_number_r;
+      s2_win_r    <= s1_win_r;
+      s2_start_r  <= s1_stamp_r - stamp_t'(s1_lat_r);
+      s2_stop_r   <= s1_stamp_r + {{(BUF_STAMP_W - SPAN_W) {s1_span_r[SPAN_W-1]}}, s1_span_r};
+    end
+  end
+
+  // READOUT MODE AND CUTS
+  // The queue sees a boundary TRIG_PUSH_LATENCY cycles late, in step with
+  // the trigger pipeline: a switch to events goes in just before the first
+  // trigger of the boundary, a switch to frames just after the last one.
+  readout_e                    mode_r;
+  stamp_t                      cut_r;
+  logic     [   CUT_AGE_W-1:0] cut_age_r;
+  logic                        lat_changed_r;
+  logic     [SWITCH_AGE_W-1:0] switch_age_r;
+  logic     [     STAMP_W-1:0] switch_stamp_r;
+  logic                        at_events_cycle;
+  logic                        at_frames_cycle;
+  logic                        lat_changed;
+  logic                        to_events;
+  logic                        to_frames;
+  logic                        cut_load;
+  logic                        clip;
+  ptr_t                        wr_ptr_r;
+  ptr_t                        used_r;
+  logic                        push_r;
+  logic                        item_room;
+  logic                        trig_room;
+
+  assign at_events_cycle = (count_cycle == EVENTS_CYCLE);
+  assign at_frames_cycle = (count_cycle == FRAMES_CYCLE);
+  assign lat_changed = (i_trig_lat != prev_lat_r);
+  // The occupancy is a cycle old, so last cycle's push is added. Pops of
+  // that cycle are not yet seen, which can only refuse an entry early.
+  assign item_room = (used_r + ptr_t'(push_r) < ptr_t'(ITEM_DEPTH));
+  assign trig_room = (used_r + ptr_t'(push_r) < ptr_t'(TRIG_DEPTH));
+  assign to_events = at_events_cycle && (mode_r == READOUT_TRIGGERLESS)
+      && (i_readout == READOUT_TRIGGERED) && item_room;
+  assign to_frames = at_frames_cycle && (mode_r == READOUT_TRIGGERED)
+      && (i_readout == READOUT_TRIGGERLESS) && item_room;
+  assign cut_load = at_events_cycle && (lat_changed || to_events);
+  assign clip = at_frames_cycle && (lat_changed_r || to_frames);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= READOUT_TRIGGERLESS;
+      cut_r <= '0;
+      cut_age_r <= '0;
+      lat_changed_r <= 1'b0;
+      switch_age_r <= '0;
+      switch_stamp_r <= '0;
+    end else begin
+      if (to_events) begin
+        mode_r <= READOUT_TRIGGERED;
+      end else if (to_frames) begin
+        mode_r <= READOUT_TRIGGERLESS;
+      end
+      if (cut_load) begin
+        cut_r <= boundary_stamp;
+        cut_age_r <= '0;
+      end else if (!cut_age_r[CUT_AGE_W-1]) begin
+        cut_age_r <= cut_age_r + 1'b1;
+      end
+      if (at_events_cycle) begin
+        lat_changed_r <= lat_changed;
+      end
+      if (to_events || to_frames) begin
+        switch_stamp_r <= boundary_stamp[STAMP_W-1:0];
+        switch_age_r <= '0;
+      end else if (!switch_age_r[SWITCH_AGE_W-1]) begin
+        switch_age_r <= switch_age_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_readout = mode_r;
+  assign o_switch_stamp = switch_stamp_r;
+  assign o_switch_recent = !switch_age_r[SWITCH_AGE_W-1];
+
+  // STAGE 2: CUT WINDOW AND PUSH
+  logic   cut_recent;
+  logic   cut_start;
+  stamp_t start;
+  stamp_t stop;
+  logic   trig_take;
+  logic   trig_push;
+  logic   push;
+  item_t  push_item;
+
+  assign cut_recent = !cut_age_r[CUT_AGE_W-1];
+  assign cut_start = cut_recent && !at_or_after(s2_start_r, cut_r);
+  assign start = cut_start ? cut_r : s2_start_r;
+  assign stop = at_or_after(s2_stop_r, start) ? s2_stop_r : start;
+  assign trig_take = s2_valid_r && (mode_r == READOUT_TRIGGERED) && !to_frames;
+  assign trig_push = trig_take && trig_room;
+  assign o_trig_lost = trig_take && !trig_room;
+  assign push = trig_push || to_events || to_frames;
+
+  always_comb begin
+    push_item = '0;
+    if (trig_push) begin
+      push_item.kind = ITEM_EVENT;
+      push_item.cut = cut_start;
+      push_item.start = start;
+      push_item.stop = stop;
+      push_item.trig_stamp = s2_stamp_r;
+      push_item.trig_win = s2_win_r;
+      push_item.number = s2_number_r;
+    end else begin
+      push_item.kind = to_events ? ITEM_TO_EVENTS : ITEM_TO_FRAMES;
+      push_item.start = boundary_stamp;
+      push_item.stop = boundary_stamp;
+      push_item.number = count_frame;
+    end
+  end
+
+  // QUEUE
+  // An event is released to the readers once its window has ended, so a cut
+  // at a later boundary can still shorten it. Nothing is released in the
+  // first cycles of a frame, before that frame's cut is known.
+  item_t                 mem_r         [ITEM_DEPTH];
+  logic [ITEM_DEPTH-1:0] pending_r;
+  ptr_t                  rel_ptr_r;
+  ptr_t                  rd_ptr_r      [ CONSUMERS];
+  // verilator lint_off UNUSEDSIGNAL
+  item_t                 rel_item;  // only its kind and window decide
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  release_now;
+
+  assign rel_item = mem_r[rel_ptr_r[ADDR_W-1:0]];
+  assign release_now = (rel_ptr_r != wr_ptr_r) && (count_cycle > FRAMES_CYCLE)
+      && ((rel_item.kind != ITEM_EVENT) || at_or_after(count20, rel_item.stop));
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
+      if (push && (wr_ptr_r[ADDR_W-1:0] == ADDR_W'(entry))) begin
+        mem_r[entry] <= push_item;
+      end else if (clip && pending_r[entry] && !at_or_after(boundary_stamp, mem_r[entry].stop)) begin
+        mem_r[entry].stop <= boundary_stamp;
+        mem_r[entry].cut  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r  <= '0;
+      rel_ptr_r <= '0;
+      pending_r <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      if (release_now) begin
+        rel_ptr_r <= rel_ptr_r + 1'b1;
+      end
+      for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
+        if (push && (wr_ptr_r[ADDR_W-1:0] == ADDR_W'(entry))) begin
+          pending_r[entry] <= (push_item.kind == ITEM_EVENT);
+        end else if (release_now && (rel_ptr_r[ADDR_W-1:0] == ADDR_W'(entry))) begin
+          pending_r[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Occupancy is set by the reader furthest behind.
+  ptr_t used_now;
+
+  always_comb begin
+    used_now = '0;
+    for (int reader = 0; reader < CONSUMERS; reader++) begin
+      if (ptr_t'(wr_ptr_r - rd_ptr_r[reader]) > used_now) begin
+        used_now = wr_ptr_r - rd_ptr_r[reader];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      push_r <= 1'b0;
+    end else begin
+      used_r <= used_now;
+      push_r <= push;
+    end
+  end
+
+  // READ PORTS
+  // Both possible next heads are read ahead, so a reader's pop only steers
+  // the last mux.
+  logic  [CONSUMERS-1:0] item_valid_r;
+  item_t [CONSUMERS-1:0] item_r;
+
+  for (genvar reader = 0; reader < CONSUMERS; reader++) begin : g_reader
+    ptr_t  rd_next;
+    item_t stay_item;
+    item_t next_item;
+
+    assign rd_next = rd_ptr_r[reader] + 1'b1;
+    assign stay_item = mem_r[rd_ptr_r[reader][ADDR_W-1:0]];
+    assign next_item = mem_r[rd_next[ADDR_W-1:0]];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_ptr_r[reader] <= '0;
+        item_valid_r[reader] <= 1'b0;
+      end else if (i_item_pop[reader]) begin
+        rd_ptr_r[reader] <= rd_next;
+        item_valid_r[reader] <= (rd_next != rel_ptr_r);
+      end else begin
+        item_valid_r[reader] <= (rd_ptr_r[reader] != rel_ptr_r);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      item_r[reader] <= i_item_pop[reader] ? next_item : stay_item;
+    end
+  end
+
+  assign o_item_valid = item_valid_r;
+  assign o_item = item_r;
+
+  // STALE HORIZON
+  // A group that has read every released item may free every hit older than
+  // this stamp. Any trigger still in the pipeline has a window start after
+  // it, and a latency that changed at the boundary is covered by the larger
+  // one. Windows not yet released start no earlier than the oldest of them.
+  logic   [TRIG_LAT_W-1:0] stale_lat;
+  stamp_t                  stale_base_r;
+  stamp_t                  stale_stamp_r;
+  logic   [NUM_GROUPS-1:0] stale_valid_r;
+  logic                    held;
+
+  assign stale_lat = ((count_cycle < CYCLE_W'(2 * TRIG_PUSH_LATENCY)) && (prev_lat_r > i_trig_lat))
+      ? prev_lat_r : i_trig_lat;
+  assign held = (rel_ptr_r != wr_ptr_r) && !at_or_after(rel_item.start, stale_base_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_base_r  <= '0;
+      stale_stamp_r <= '0;
+      stale_valid_r <= '0;
+    end else begin
+      stale_base_r  <= count20 - stamp_t'(stale_lat) - stamp_t'(STALE_MARGIN);
+      stale_stamp_r <= held ? rel_item.start : stale_base_r;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        stale_valid_r[group] <= (mode_r == READOUT_TRIGGERED) && !push
+            && (rd_ptr_r[group] == rel_ptr_r);
+      end
+    end
+  end
+
+  assign o_stale_valid = stale_valid_r;
+  assign o_stale_stamp = stale_stamp_r;
+
+  // ASSERTIONS
+  a_pop_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_item_pop & ~item_valid_r) == '0);
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> used_now < ptr_t'(ITEM_DEPTH));
+
+  a_triggers_limited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_push |-> used_now < ptr_t'(TRIG_DEPTH));
+
+  a_release_behind_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ptr_t'(rel_ptr_r - rd_ptr_r[0]) <= ptr_t'(wr_ptr_r - rd_ptr_r[0]));
+
+  a_one_switch_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(to_events && to_frames));
+
+  a_no_trigger_with_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trig_push && (to_events || to_frames)));
+
+endmodule
