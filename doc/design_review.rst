@@ -4,8 +4,8 @@ Design review
 The microarchitecture was reviewed before any RTL was written, by reviewers
 who had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
-plan later added R14 to R18, and a change made during the RTL work
-added R19. Each row gives the failing case, its severity,
+plan later added R14 to R18, and changes made during the RTL work
+added R19 to R22. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
 ``+TEST`` case. "Not built" marks a row whose unit is not in the RTL yet.
@@ -85,7 +85,7 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Medium
      - No scan starts before the buffer head. Windows are cut at the
        boundary where the readout mode or TRIG_LAT changed, and flagged.
-     - Not built (triggered readout)
+     - Top-level test not written yet
    * - R9
      - At 8 MHz per channel a frame scan that chases the live write
        pointer skips the next frame's hits until its deadline, and loss
@@ -100,7 +100,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - High
      - The event deadline counts from the latest of arrival, window end
        and the previous close. Buffer stamps are 20 bits.
-     - Not built (triggered readout)
+     - group_buffer windows_overlap (overlapping windows); top-level burst
+       test not written yet
    * - R11
      - TRIG_LAT 5750 at 8 MHz per channel needs about 640 live hits per
        group against 512 entries.
@@ -181,3 +182,33 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - tdc8 long_stall, long_stall_tot and very_long_stall (the buffer
        fills, every hit is sent once or counted, frames leave within 64
        cycles again after the release)
+   * - R20
+     - TRIG_WIN above TRIG_LAT, so a window ends after its trigger, and
+       the readout mode changes at a boundary before the window end. The
+       groups have already started the window with its full end, and the
+       header has left without CUT.
+     - Medium
+     - A trigger is released to the groups and the merger only once its
+       window has ended. A boundary that cuts it finds it still in the
+       trigger FIFO and shortens it there.
+     - group_buffer windows_late_end and windows_wrap (late releases);
+       top-level mode-change test not written yet
+   * - R21
+     - A group with no window to read frees hits up to TRIG_LAT + 16
+       cycles back, while a window whose end has not passed waits in the
+       trigger FIFO with an older start. Its hits are freed before it is
+       read.
+     - High
+     - The stale horizon is never later than the start of the oldest
+       window not yet released, and a group uses it only once it has read
+       every released window.
+     - Trigger unit design; top-level test with TRIG_WIN above TRIG_LAT
+       not written yet
+   * - R22
+     - The stream is stalled for many frames while the host toggles the
+       readout mode at every boundary. Every switch takes a place in the
+       readout queue, which fills.
+     - Low
+     - The queue has 32 places of which triggers may take 16. A switch
+       that finds it full takes effect at the next boundary with a place.
+     - Assertion on the queue (no overflow); no test

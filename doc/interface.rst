@@ -477,13 +477,15 @@ window start up to its write pointer at the moment it has passed the window
 end or starts the read, whichever is later, at one hit a cycle. While a
 group has no window to read, its buffer frees every hit stamped more than
 TRIG_LAT + 16 cycles before the current cycle, at the resolution of the
-time index (64 cycles). Hits of a window are freed when the group moves on
-to a later window.
+time index (64 cycles), but none at or after the start of a window that
+waits for its end. Hits of a window are freed when the group moves on to a
+later window.
 
 The latency buffer holds 512 hits per group. Triggered operation is
 lossless only while a group's hit rate times (TRIG_LAT + TRIG_WIN + 64)
 stays below about 420 hits. At TRIG_LAT 5750 and TRIG_WIN 575 that is about
-4.5 MHz per channel. Above that limit, or while the stream is stalled, a
+4.5 MHz per channel. Triggers that come faster than their events can be
+read add their waiting time to that span. Above that limit, or while the stream is stalled, a
 record taken in triggered mode that finds its group's buffer full waits in
 its channel FIFO, and hits that find a channel FIFO full are dropped and
 counted lost. The choice between dropping (triggerless) and waiting
