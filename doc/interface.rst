@@ -466,8 +466,8 @@ left the merger and every group has read its window. A trigger in
 triggered mode that finds 16 triggers waiting is dropped, counted in
 TRIG_LOST and raises IRQ_STATUS.TRIG_LOST. Its event number is used up. A
 switch of readout mode also takes a place in the same queue, which has 32,
-and counts against the 16. The count is taken one cycle before the push, so
-a place freed in that cycle is only seen by the next trigger.
+and counts against the 16. The count is taken two cycles before the push,
+so a place freed in those cycles is only seen by a later trigger.
 In the corner where 32 places are taken (the stream stalled for many frames
 while the mode keeps changing), the mode change takes effect at the next
 boundary with a free place.

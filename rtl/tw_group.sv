@@ -119,28 +119,29 @@ module tw_group #(
   logic rec_triggered;
   logic rec_after_switch;
   logic rec_held_r;
-  logic rec_aged_r;
+  logic rec_drop_r;
   logic [STAMP_W-1:0] rec_age_next;
 
   assign rec_after_switch = !i_switch_recent || stamp_older(i_switch_stamp, arb_rec.rec.stamp);
   assign rec_triggered = rec_after_switch ? (i_readout == READOUT_TRIGGERED)
       : (i_readout == READOUT_TRIGGERLESS);
 
-  // A record held at the full buffer ages like a FIFO head. Its age is taken
-  // a cycle ahead and counts only while the same record is still held.
+  // A record held at the full buffer ages like a FIFO head. The decision is
+  // taken from a register, so it keeps the mode compare off the lookup's
+  // accept path, and applies from the record's second cycle at the buffer.
   assign rec_age_next = count16 + 1'b1 - arb_rec.rec.stamp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_held_r <= 1'b0;
-      rec_aged_r <= 1'b0;
+      rec_drop_r <= 1'b0;
     end else begin
       rec_held_r <= arb_valid && !arb_ready;
-      rec_aged_r <= (rec_age_next >= STAMP_W'(AGE_LIMIT));
+      rec_drop_r <= !rec_triggered || (rec_age_next >= STAMP_W'(AGE_LIMIT));
     end
   end
 
-  assign discard = arb_valid && !buf_ready && (!rec_triggered || (rec_held_r && rec_aged_r));
+  assign discard = arb_valid && !buf_ready && rec_held_r && rec_drop_r;
   assign arb_ready = lookup_ready || discard;
 
   // LOOKUP

@@ -178,16 +178,17 @@ module tw_trigger #(
   ptr_t                        wr_ptr_r;
   ptr_t                        used_r;
   logic                        push_r;
+  logic                        push_r2;
   logic                        item_room;
   logic                        trig_room;
 
   assign at_events_cycle = (count_cycle == EVENTS_CYCLE);
   assign at_frames_cycle = (count_cycle == FRAMES_CYCLE);
   assign lat_changed = (i_trig_lat != prev_lat_r);
-  // The occupancy is a cycle old, so last cycle's push is added. Pops of
-  // that cycle are not yet seen, which can only refuse an entry early.
-  assign item_room = (used_r + ptr_t'(push_r) < ptr_t'(ITEM_DEPTH));
-  assign trig_room = (used_r + ptr_t'(push_r) < ptr_t'(TRIG_DEPTH));
+  // The occupancy is two cycles old, so the pushes since are added. Pops of
+  // those cycles are not yet seen, which can only refuse an entry early.
+  assign item_room = (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(ITEM_DEPTH));
+  assign trig_room = (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(TRIG_DEPTH));
   assign to_events = at_events_cycle && (mode_r == READOUT_TRIGGERLESS)
       && (i_readout == READOUT_TRIGGERED) && item_room;
   assign to_frames = at_frames_cycle && (mode_r == READOUT_TRIGGERED)
@@ -318,25 +319,48 @@ module tw_trigger #(
     end
   end
 
-  // Occupancy is set by the reader furthest behind.
-  ptr_t used_now;
+  // Occupancy is set by the reader furthest behind: distances in one stage,
+  // their maximum as a tree in the next.
+  localparam int TREE_LEAVES = 2 ** $clog2(CONSUMERS);
 
+  ptr_t [TREE_LEAVES-1:0] distance_r;
+  ptr_t used_now;
+  ptr_t used_tree;
+
+  always_comb begin
+    ptr_t [TREE_LEAVES-1:0] level;
+    level = distance_r;
+    for (int width = TREE_LEAVES / 2; width >= 1; width = width / 2) begin
+      for (int node = 0; node < width; node++) begin
+        level[node] = (level[2*node] > level[2*node+1]) ? level[2*node] : level[2*node+1];
+      end
+    end
+    used_tree = level[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      distance_r <= '0;
+      used_r <= '0;
+      push_r <= 1'b0;
+      push_r2 <= 1'b0;
+    end else begin
+      for (int reader = 0; reader < TREE_LEAVES; reader++) begin
+        distance_r[reader] <= (reader < CONSUMERS) ? ptr_t'(wr_ptr_r - rd_ptr_r[reader]) : '0;
+      end
+      used_r <= used_tree;
+      push_r <= push;
+      push_r2 <= push_r;
+    end
+  end
+
+  // Exact occupancy for the assertions
   always_comb begin
     used_now = '0;
     for (int reader = 0; reader < CONSUMERS; reader++) begin
       if (ptr_t'(wr_ptr_r - rd_ptr_r[reader]) > used_now) begin
         used_now = wr_ptr_r - rd_ptr_r[reader];
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      used_r <= '0;
-      push_r <= 1'b0;
-    end else begin
-      used_r <= used_now;
-      push_r <= push;
     end
   end
 
@@ -381,6 +405,7 @@ module tw_trigger #(
   // it, and a latency that changed at the boundary is covered by the larger
   // one. Windows not yet released start no earlier than the oldest of them.
   logic   [TRIG_LAT_W-1:0] stale_lat;
+  logic   [  TRIG_LAT_W:0] stale_span_r;  // latency plus margin, a cycle ahead
   stamp_t                  stale_base_r;
   stamp_t                  stale_stamp_r;
   logic   [NUM_GROUPS-1:0] stale_valid_r;
@@ -392,11 +417,13 @@ module tw_trigger #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stale_span_r  <= '0;
       stale_base_r  <= '0;
       stale_stamp_r <= '0;
       stale_valid_r <= '0;
     end else begin
-      stale_base_r  <= count20 - stamp_t'(stale_lat) - stamp_t'(STALE_MARGIN);
+      stale_span_r  <= (TRIG_LAT_W + 1)'(stale_lat) + (TRIG_LAT_W + 1)'(STALE_MARGIN);
+      stale_base_r  <= count20 - stamp_t'(stale_span_r);
       stale_stamp_r <= held ? rel_item.start : stale_base_r;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         stale_valid_r[group] <= (mode_r == READOUT_TRIGGERED) && !push
