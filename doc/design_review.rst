@@ -148,9 +148,11 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        age check and leave 65,536 cycles late.
      - Medium
      - Every FIFO head is checked in every cycle, also while the arbiter
-       is stalled, and dropped and counted when it reaches 2^14 cycles.
-     - Arbiter design; the triggered test that stalls the buffer is not
-       built
+       is stalled, and dropped and counted when it reaches 2^14 cycles. A
+       record taken in triggered mode and held at a full buffer is aged
+       the same way.
+     - Arbiter design; group_buffer windows_full (buffer full in triggered
+       mode); top-level stall test not written yet
    * - R17
      - A channel disabled at a boundary with an edge in the frame's last
        cycle is dropped from span completion while its record is still in
