@@ -6,7 +6,7 @@ delay line is an analog macro outside the block that delivers one registered
 384-tap snapshot per clock. The block finds the edges in the snapshots,
 stamps them with a common coarse count, converts tap positions into fine
 times through per-channel calibration tables, and sends hit words in frames
-on a 64-bit AXI4-Stream. A host configures it over APB4. Everything runs on
+or trigger events on a 64-bit AXI4-Stream. A host configures it over APB4. Everything runs on
 one 575 MHz clock, and the reference flow is ASAP7.
 
 The ports, registers, word formats and rules are specified in
@@ -25,6 +25,7 @@ registers is `sw/tw_tdc_regs.h`.
                                               table store            frame merger
                                           (65 tables, 1 spare)              │
                                                                             ▼
+ i_trigger ─► sync, trigger queue ─── windows and frames to every group buffer and the merger
  APB4 ◄──► registers and counters       coarse timer        formatter, CRC-32 ─► AXI4-Stream
 ```
 
@@ -50,8 +51,13 @@ registers is `sw/tw_tdc_regs.h`.
 - 512-hit group buffers with a time index. Frames of 4,096 cycles close when
   every group has passed their end or 1,024 cycles after it. Late hits are
   counted, never delayed.
-- Frame headers with 40-bit frame numbers, trailers with hit count, lost
-  count and CRC-32, and a registered skid buffer on the stream.
+- Triggered readout: a synchronized, stamped trigger with a 40-bit event
+  number and a 16-deep trigger FIFO, window scans from the time index with
+  overlapping windows and the 20-bit stamp wrap handled inside a window,
+  stale hits freed by the buffer head, windows cut at mode and latency
+  changes, and event deadlines counted from the previous close.
+- Frame and event headers with 40-bit numbers, trailers with hit count,
+  lost count and CRC-32, and a registered skid buffer on the stream.
 - APB4 register block with shadow configuration applied at frame
   boundaries, per-channel lost-hit counters and an interrupt.
 
@@ -93,12 +99,17 @@ the register package.
 The hit-loss figures are the simulator of record's runs of 8, 6 and 4
 frames.
 
-Synthesis of the 64-channel design (`make synth`) gives 545,347 cells,
-91,282 of them registers, with an area of 83,608 um^2. By the synthesis
-tool's estimate of the layout the 575 MHz clock is met with 82 ps to spare.
-By ideal clocks before repair the worst slack is -46.0 ps (total -241 ps),
-which is listed below. The eight-channel build (`make synth-layout`) has
-71,602 cells.
+Synthesis of the 64-channel design (`make synth`) gives 680,061 cells,
+118,314 of them registers, with an area of 102,377 um^2. By the synthesis
+tool's estimate of the layout the 575 MHz clock is met with 63 ps to spare.
+By ideal clocks before repair the worst slack is -77.1 ps (total -4,519 ps),
+on encoder output and assembler input registers, which is listed below.
+Before triggered readout the same run gave 545,347 cells, 91,282 registers
+and 83,608 um^2. Most of the growth is the time index, which frame scans
+used at four entries a group and windows use at all 256 (20,480 registers),
+and the trigger queue with its ten read ports (5,014 registers). The
+eight-channel build (`make synth-layout`) had 71,602 cells before triggered
+readout and has not been run since.
 
 ## Known issues
 
@@ -106,9 +117,30 @@ which is listed below. The eight-channel build (`make synth-layout`) has
   hit leaves RAW with its tap code. CAL_CTRL, CAL_TIMEOUT and CAL_STAT have
   no effect beyond the BYPASS flag. The time-difference resolution and
   calibration accuracy targets are not measured.
-- Triggered readout is not built. MODE.readout = TRIGGERED, TRIG_LAT and
-  TRIG_WIN have no effect and the block keeps sending frames. TRIG_LOST stays
-  0. Design review rows R8, R10, R11 and R16 have no test yet.
+- Triggered readout has no top-level test yet. The group buffer's window
+  scans are tested alone (`group_buffer` runs `windows_*`), but the trigger
+  unit, event sequencing in the merger, mode changes and TRIG_LOST are only
+  covered by assertions until the top-level triggered tests land. Design
+  review rows R8, R10, R11 and R16 have no top-level test.
+- An event's scan reads every hit buffered from its window start, so with
+  TRIG_LAT 5750 a group spends about rate x (TRIG_LAT + TRIG_WIN) cycles per
+  event (about 420 at the lossless limit) on reads it mostly skips.
+  Triggers closer together than that wait, and their wait adds to the
+  buffer's live span. The read ends at the write pointer seen when the
+  group starts it, because the pointer at which the group passed the window
+  end is not kept. A second index of that pointer per 64-cycle slot would
+  end it at the window.
+- With TRIG_WIN above TRIG_LAT and a group's buffer full, a record whose
+  window has not passed can wait at the buffer entry until it ages out
+  (2^14 cycles), and the group's other records wait or are dropped at
+  their FIFOs meanwhile. Every such hit is counted lost.
+- The time index sits behind the RAM wrapper as 256 entries of 10 bits a
+  group, without the former tags and valid flags. At 2,560 bits the wrapper
+  keeps it in flops, since it maps only arrays over 4,096 bits to macros.
+  Frame scans only ever read four of its entries, so synthesis used to
+  prune the rest. Windows read any entry, so all 20,480 flops of the
+  64-channel build are now kept. Two 128 x 64 register-file macros a group
+  would hold it in less area.
 - The power controller is not built. No clock is gated, `i_tdl_activity`
   and `i_test_mode` are unused, PWR_CTRL has no effect and GATED_LO/HI read
   0. The power targets are not measured. The encoder keeps its even/odd
@@ -116,18 +148,18 @@ which is listed below. The eight-channel build (`make synth-layout`) has
   170 flops per channel that it could hold.
 - Timing is not met by ideal clocks before repair. After two rounds of
   restructuring (edge assembler output stage and classification loop, group
-  arbiter, lookup accept, CRC) the worst slack of `make synth` is -46.0 ps,
-  on a few encoder output registers, with a total of -241 ps. The layout
-  estimate meets the clock with 82 ps to spare. No layout has been run.
+  arbiter, lookup accept, CRC) and the registered trigger queue occupancy,
+  the worst slack of `make synth` is -77.1 ps, on encoder output and
+  assembler input registers, with a total of -4,519 ps. The layout estimate
+  meets the clock with 63 ps to spare. No layout has been run.
 - Layout (`make pnr`), equivalence checking, the gate-level test from an
   unknown state, the coverage target and the formal proofs are not written
   yet.
 - In triggerless mode a full group buffer drops and counts the arbiter's
   records instead of stalling, which only happens after the stream has been
-  stalled for thousands of cycles. Triggered mode will have to stall
-  instead, and the choice must then follow each record's own readout mode,
-  not the live register, or a mode change with a full buffer hangs the
-  group again.
+  stalled for thousands of cycles. In triggered mode the record waits in
+  its channel FIFO. The choice follows the readout mode at the record's own
+  stamp.
 - A group buffer scan that lags more than four frames behind the count
   starts at the buffer head, which loses nothing but keeps the buffer full
   longer.
