@@ -6,7 +6,7 @@ delay line is an analog macro outside the block that delivers one registered
 384-tap snapshot per clock. The block finds the edges in the snapshots,
 stamps them with a common coarse count, converts tap positions into fine
 times through per-channel calibration tables, and sends hit words in frames
-on a 64-bit AXI4-Stream. A host configures it over APB4. Everything runs on
+or trigger events on a 64-bit AXI4-Stream. A host configures it over APB4. Everything runs on
 one 575 MHz clock, and the reference flow is ASAP7.
 
 The ports, registers, word formats and rules are specified in
@@ -25,6 +25,7 @@ registers is `sw/tw_tdc_regs.h`.
                                         table store ◄─ code-density   frame merger
                                     (65 tables, 1 spare)  engine            │
                                                                             ▼
+ i_trigger ─► sync, trigger queue ─── windows and frames to every group buffer and the merger
  APB4 ◄──► registers and counters       coarse timer        formatter, CRC-32 ─► AXI4-Stream
 ```
 
@@ -60,8 +61,13 @@ registers is `sw/tw_tdc_regs.h`.
 - 512-hit group buffers with a time index. Frames of 4,096 cycles close when
   every group has passed their end or 1,024 cycles after it. Late hits are
   counted, never delayed.
-- Frame headers with 40-bit frame numbers, trailers with hit count, lost
-  count and CRC-32, and a registered skid buffer on the stream.
+- Triggered readout: a synchronized, stamped trigger with a 40-bit event
+  number and a 16-deep trigger FIFO, window scans from the time index with
+  overlapping windows and the 20-bit stamp wrap handled inside a window,
+  stale hits freed by the buffer head, windows cut at mode and latency
+  changes, and event deadlines counted from the previous close.
+- Frame and event headers with 40-bit numbers, trailers with hit count,
+  lost count and CRC-32, and a registered skid buffer on the stream.
 - APB4 register block with shadow configuration applied at frame
   boundaries, per-channel lost-hit counters and an interrupt.
 - Clock gating per channel and per group, all through the one clock gate
@@ -166,9 +172,25 @@ ratios are 0.984 (idle) and 0.995 (half). The four runs took 11 minutes with
 - A hit captured before a resolution change and still queued in its
   channel FIFO after the clearing pass has ended is sampled by the new
   collection. It takes a stream stall of hundreds of cycles at the change.
-- Triggered readout is not built. MODE.readout = TRIGGERED, TRIG_LAT and
-  TRIG_WIN have no effect and the block keeps sending frames. TRIG_LOST stays
-  0. Design review rows R8, R10, R11 and R16 have no test yet.
+- An event's scan reads every hit buffered from its window start, so with
+  TRIG_LAT 5750 a group spends about rate x (TRIG_LAT + TRIG_WIN) cycles per
+  event (about 420 at the lossless limit) on reads it mostly skips.
+  Triggers closer together than that wait, and their wait adds to the
+  buffer's live span. The read ends at the write pointer seen when the
+  group starts it, because the pointer at which the group passed the window
+  end is not kept. A second index of that pointer per 64-cycle slot would
+  end it at the window.
+- With TRIG_WIN above TRIG_LAT and a group's buffer full, a record whose
+  window has not passed can wait at the buffer entry until it ages out
+  (2^14 cycles), and the group's other records wait or are dropped at
+  their FIFOs meanwhile. Every such hit is counted lost.
+- The time index sits behind the RAM wrapper as 256 entries of 10 bits a
+  group, without the former tags and valid flags. At 2,560 bits the wrapper
+  keeps it in flops, since it maps only arrays over 4,096 bits to macros.
+  Frame scans only ever read four of its entries, so synthesis used to
+  prune the rest. Windows read any entry, so all 20,480 flops of the
+  64-channel build are now kept. Two 128 x 64 register-file macros a group
+  would hold it in less area.
 - The power targets are not met by the last measurement, which was made
   on the eight-channel netlist before the power controller was merged
   (`make power`): an idle enabled channel set drew 0.885 of the 8 MHz
@@ -191,10 +213,9 @@ ratios are 0.984 (idle) and 0.995 (half). The four runs took 11 minutes with
   yet.
 - In triggerless mode a full group buffer drops and counts the arbiter's
   records instead of stalling, which only happens after the stream has been
-  stalled for thousands of cycles. Triggered mode will have to stall
-  instead, and the choice must then follow each record's own readout mode,
-  not the live register, or a mode change with a full buffer hangs the
-  group again.
+  stalled for thousands of cycles. In triggered mode the record waits in
+  its channel FIFO. The choice follows the readout mode at the record's own
+  stamp.
 - A group buffer scan that lags more than four frames behind the count
   starts at the buffer head, which loses nothing but keeps the buffer full
   longer.
