@@ -14,6 +14,7 @@ class tw_exp_hit;
   bit late;  // late-corrected, may follow a later edge of its channel
   bit may_lose;  // the test allows this hit to be counted lost instead
   bit matched;
+  bit triggered;  // readout mode of its cycle was TRIGGERED, it leaves only in events
   string note;  // perturbations of the delay line
 
   function longint frame();

@@ -21,6 +21,10 @@ class tw_ref_model;
   int edges_seen;
   int edges_suppressed;
 
+  // TRIGGERS
+  tw_trigger triggers[$];  // every trigger of every epoch
+  longint trigger_count;  // triggers of the epoch, the next event number
+
   // PER CHANNEL
   int p0_count[];
   bit p0_measured[];
@@ -48,6 +52,10 @@ class tw_ref_model;
   // A reset of the block restarts the time base and every register
   function void reset();
     tw_cfg reset_cfg = new();
+    foreach (triggers[i]) begin
+      if (triggers[i].epoch == epoch) place_window(triggers[i]);
+    end
+    trigger_count = 0;
     epoch++;
     written = reset_cfg.copy();
     schedule.delete();
@@ -219,6 +227,7 @@ class tw_ref_model;
     hit = new();
     hit.channel = channel;
     hit.note = edge_item.note;
+    hit.triggered = cfg.triggered;
     if (edge_item.late && p0_measured[channel]) begin
       hit.cycle = edge_item.cycle;
       hit.fine = code - edge_item.p0_estimate;
@@ -287,6 +296,48 @@ class tw_ref_model;
 
   function void set_p0_measured(int channel);
     p0_measured[channel] = 1'b1;
+  endfunction
+
+  // TRIGGERS AND WINDOWS
+  // A trigger that rose at the pin during the given cycle
+  function tw_trigger add_trigger(longint cycle);
+    tw_trigger trigger = new();
+    trigger.epoch = epoch;
+    trigger.number = trigger_count;
+    trigger.cycle = cycle;
+    trigger.triggered = cfg_at(cycle).triggered;
+    trigger_count++;
+    place_window(trigger);
+    triggers.push_back(trigger);
+    return trigger;
+  endfunction
+
+  local function bit readout_changed(int index);
+    return schedule[index].triggered != schedule[index-1].triggered ||
+        schedule[index].trig_lat != schedule[index-1].trig_lat;
+  endfunction
+
+  // A window is cut at the boundaries where the readout mode or TRIG_LAT
+  // changes, so that it only holds hits of its trigger's own configuration.
+  // Only valid for a trigger of the current epoch.
+  function void place_window(tw_trigger trigger);
+    tw_cfg  cfg = cfg_at(trigger.cycle);
+    longint low = 0;
+    longint high = trigger.cycle + 2 * FRAME_CYCLES * 4;
+    trigger.start = trigger.cycle - longint'(cfg.trig_lat);
+    for (int i = 1; i < schedule.size(); i++) begin
+      if (!readout_changed(i)) continue;
+      if (schedule_from[i] <= trigger.cycle) low = schedule_from[i];
+      else if (schedule_from[i] < high) high = schedule_from[i];
+    end
+    trigger.first = trigger.start < low ? low : trigger.start;
+    trigger.stop  = trigger.start + longint'(cfg.trig_win);
+    trigger.cut   = trigger.first != trigger.start;
+    if (trigger.stop > high) begin
+      trigger.stop = high;
+      trigger.cut  = 1'b1;
+    end
+    if (trigger.stop < trigger.first) trigger.stop = trigger.first;
   endfunction
 
 endclass

@@ -5,6 +5,7 @@ class tw_scoreboard;
   tw_stream_checker stream;
   int errors;
   int max_reports = 20;
+  localparam longint EVENT_STAMP_SPAN = 2 ** 20;
   bit expect_no_loss;
 
   // RESULTS
@@ -16,6 +17,18 @@ class tw_scoreboard;
   int trailer_lost;
   int unchecked;  // expected hits in frames not received
 
+  // EVENT RESULTS
+  int events_checked;
+  int event_words;
+  int event_matched;
+  int event_unexpected;
+  int event_missing;  // pairs of a hit and an event it belongs in
+  int event_lost;  // lost counts of the event trailers
+  int missing_pairs_of[];  // last epoch, per channel
+  int missing_hits_of[];  // the same, each hit once
+  int unmatched_of[];  // hits in no received window, last epoch
+  tw_trigger dropped[$];  // triggers of triggered mode with no event received
+
   local tw_exp_hit by_frame[longint][$];
   local int reports;
 
@@ -23,6 +36,9 @@ class tw_scoreboard;
     this.model  = model;
     this.stream = stream;
     missing_of  = new[model.num_channels];
+    missing_pairs_of = new[model.num_channels];
+    missing_hits_of = new[model.num_channels];
+    unmatched_of = new[model.num_channels];
   endfunction
 
   function void report(string text);
@@ -76,7 +92,7 @@ class tw_scoreboard;
     by_frame.delete();
     foreach (model.hits[i]) begin
       tw_exp_hit hit = model.hits[i];
-      if (hit.epoch < first_epoch || hit.epoch > last_epoch) continue;
+      if (hit.epoch < first_epoch || hit.epoch > last_epoch || hit.triggered) continue;
       hit.matched = 1'b0;
       by_frame[key(hit.epoch, hit.frame(), hit.channel)].push_back(hit);
     end
@@ -128,7 +144,7 @@ class tw_scoreboard;
     // MISSING HITS
     foreach (model.hits[i]) begin
       tw_exp_hit hit = model.hits[i];
-      if (hit.epoch < first_epoch || hit.epoch > last_epoch || hit.matched) continue;
+      if (hit.epoch < first_epoch || hit.epoch > last_epoch || hit.matched || hit.triggered) continue;
       if (!last_frame.exists(hit.epoch) || hit.frame() > last_frame[hit.epoch]) begin
         unchecked++;
         continue;
@@ -156,6 +172,134 @@ class tw_scoreboard;
         "SCOREBOARD expected %0d received %0d matched %0d unexpected %0d missing %0d lost %0d unchecked %0d",
         matched + missing + unchecked, received, matched, unexpected, missing, trailer_lost,
         unchecked);
+  endfunction
+
+  // EVENTS
+  // An event's coarse field is the offset from the window start after any
+  // cut, and the rest of the word is checked as in a frame.
+  local function bit fits_event(tw_exp_hit hit, logic [63:0] word, longint start);
+    logic [63:0] as_frame = word;
+    if (longint'(word[47:36]) != (hit.cycle - start) % EVENT_STAMP_SPAN) return 1'b0;
+    as_frame[47:36] = 12'(hit.coarse());
+    return fits(hit, as_frame);
+  endfunction
+
+  // Compares every received event with the windows of the model's triggers.
+  // Triggers of triggered mode without an event are listed as dropped.
+  function void check_events(int first_epoch, int last_epoch);
+    tw_trigger by_key[longint];
+    bit covered[int];
+    bit missed[int];
+
+    foreach (model.triggers[i]) begin
+      tw_trigger trigger = model.triggers[i];
+      if (trigger.epoch < first_epoch || trigger.epoch > last_epoch) continue;
+      if (trigger.epoch == model.epoch) model.place_window(trigger);
+      trigger.received = null;
+      by_key[(longint'(trigger.epoch) << 44) | trigger.number] = trigger;
+    end
+    dropped.delete();
+    foreach (missing_pairs_of[channel]) begin
+      missing_pairs_of[channel] = 0;
+      missing_hits_of[channel]  = 0;
+      unmatched_of[channel]     = 0;
+    end
+
+    foreach (stream.frames[f]) begin
+      tw_frame frame = stream.frames[f];
+      tw_trigger trigger;
+      longint event_key = (longint'(frame.epoch) << 44) | longint'(frame.number);
+      int candidates[$];
+      bit used[];
+      if (!frame.is_event || frame.epoch < first_epoch || frame.epoch > last_epoch) continue;
+      if (!by_key.exists(event_key)) begin
+        report($sformatf("event %0d (epoch %0d) has no trigger", frame.number, frame.epoch));
+        continue;
+      end
+      trigger = by_key[event_key];
+      if (trigger.received != null) begin
+        report($sformatf("event %0d received twice", frame.number));
+        continue;
+      end
+      trigger.received = frame;
+      events_checked++;
+      event_lost += frame.lost_count;
+
+      // HEADER
+      if (!trigger.triggered) begin
+        report($sformatf("%s sent for a trigger taken in triggerless mode", trigger.describe()));
+      end
+      if (frame.trig_stamp !== 20'(trigger.cycle)) begin
+        report($sformatf(
+               "%s: header stamp %05h, expected %05h",
+               trigger.describe(),
+               frame.trig_stamp,
+               20'(trigger.cycle)
+               ));
+      end
+      if (frame.cut !== trigger.cut) begin
+        report($sformatf("%s: header CUT %b", trigger.describe(), frame.cut));
+      end
+
+      // HIT WORDS
+      foreach (model.hits[i]) begin
+        tw_exp_hit hit = model.hits[i];
+        if (hit.epoch != trigger.epoch || !hit.triggered) continue;
+        if (hit.cycle >= trigger.first && hit.cycle < trigger.stop) candidates.push_back(i);
+      end
+      used = new[candidates.size()];
+      foreach (frame.hits[w]) begin
+        logic [63:0] word = frame.hits[w];
+        int best = -1;
+        event_words++;
+        foreach (candidates[c]) begin
+          tw_exp_hit hit = model.hits[candidates[c]];
+          if (used[c] || !fits_event(hit, word, trigger.first)) continue;
+          if (best < 0 || distance(hit, word) < distance(model.hits[candidates[best]], word)) begin
+            best = c;
+          end
+        end
+        if (best < 0) begin
+          event_unexpected++;
+          report($sformatf("unexpected hit in %s: %s", trigger.describe(), describe_word(word)));
+          continue;
+        end
+        used[best] = 1'b1;
+        event_matched++;
+      end
+
+      // HITS NOT SENT
+      foreach (candidates[c]) begin
+        tw_exp_hit hit = model.hits[candidates[c]];
+        covered[candidates[c]] = 1'b1;
+        if (used[c]) continue;
+        event_missing++;
+        if (hit.epoch == last_epoch) begin
+          missing_pairs_of[hit.channel]++;
+          missed[candidates[c]] = 1'b1;
+        end
+        if (expect_no_loss && !hit.may_lose) begin
+          report($sformatf("hit missing from %s: %s", trigger.describe(), hit.describe()));
+        end
+      end
+    end
+
+    // DROPPED TRIGGERS AND HITS IN NO WINDOW
+    foreach (model.triggers[i]) begin
+      tw_trigger trigger = model.triggers[i];
+      if (trigger.epoch < first_epoch || trigger.epoch > last_epoch) continue;
+      if (trigger.triggered && trigger.received == null) dropped.push_back(trigger);
+    end
+    foreach (model.hits[i]) begin
+      tw_exp_hit hit = model.hits[i];
+      if (hit.epoch != last_epoch || !hit.triggered) continue;
+      if (!covered.exists(i)) unmatched_of[hit.channel]++;
+      if (missed.exists(i)) missing_hits_of[hit.channel]++;
+    end
+    $display(
+        "SCOREBOARD events %0d words %0d matched %0d unexpected %0d missing %0d lost %0d dropped triggers %0d",
+        events_checked, event_words, event_matched, event_unexpected, event_missing, event_lost,
+        dropped.size());
   endfunction
 
 endclass

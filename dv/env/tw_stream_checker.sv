@@ -8,6 +8,7 @@ class tw_stream_checker;
   int errors;
   int epoch;
   int words_seen;
+  bit frame_gaps;  // frames of triggered periods are not sent, so numbers may jump ahead
 
   local int next_word;
   local tw_frame open_frame;
@@ -133,7 +134,7 @@ class tw_stream_checker;
         report($sformatf(
                "frame %0d header has CUT %b stamp %0h", frame.number, frame.cut, frame.trig_stamp));
       end
-      if (frame.number != next_frame) begin
+      if (frame.number != next_frame && !(frame_gaps && frame.number > next_frame)) begin
         report($sformatf("frame number %0d where %0d was due", frame.number, next_frame));
       end
       next_frame = frame.number + 1;

@@ -1,0 +1,28 @@
+// One trigger as the reference model tracks it, and its event once received.
+class tw_trigger;
+  int epoch;
+  longint number;  // event number, counted over every trigger since reset
+  longint cycle;  // cycle in which the pulse rose at the pin
+  bit triggered;  // readout mode in force during that cycle
+
+  // WINDOW
+  longint start;  // trigger cycle minus TRIG_LAT
+  longint first;  // start after a cut, the origin of the coarse offsets
+  longint stop;  // one past the last cycle matched, after a cut
+  bit cut;
+
+  // AS RECEIVED
+  tw_frame received;
+  longint trailer_count;  // the block's count when the trailer was accepted
+
+  function string describe();
+    return $sformatf(
+        "event %0d (trigger cycle %0d, window %0d to %0d%s)",
+        number,
+        cycle,
+        first,
+        stop - 1,
+        cut ? " CUT" : ""
+    );
+  endfunction
+endclass

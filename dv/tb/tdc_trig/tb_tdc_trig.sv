@@ -1,0 +1,939 @@
+// Eight-channel top-level testbench of triggered readout, one test a run selected by +TEST.
+module tb_tdc_trig;
+
+  import tw_env_pkg::*;
+  import tw_model_pkg::*;
+
+  localparam int NUM_CHANNELS = 8;
+  localparam int NUM_TAPS = 384;
+  localparam longint FRAME = 4096;
+  localparam real PERIOD_PS = 1739.0;
+  localparam int CLOCK_PERIOD = 1740;  // harness time units
+  localparam longint STAMP_SPAN = 2 ** 20;
+  localparam int TRIGGER_FIFO = 16;
+  localparam int EVENT_MARGIN = 1032;  // latest close beyond TRIG_WIN
+  localparam int SYNC_BOUND = 8;  // cycles from the pin into the trigger FIFO, at most
+  localparam int READ_SLACK = 600;  // a group may still read a window after its trailer
+  localparam int OUTPUT_SLACK = 64;  // words between the merger and the port
+  localparam int TRAILER_SLACK = 96;  // cycles from a close to its trailer on a ready stream
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] CH_EN_LO = 12'h010;
+  localparam logic [11:0] MODE = 12'h018;
+  localparam logic [11:0] APPLY = 12'h024;
+  localparam logic [11:0] TRIG_LAT = 12'h030;
+  localparam logic [11:0] TRIG_WIN = 12'h034;
+  localparam logic [11:0] CAL_CTRL = 12'h038;
+  localparam logic [11:0] PWR_CTRL = 12'h040;
+  localparam logic [11:0] TRIG_COUNT = 12'h068;
+  localparam logic [11:0] TRIG_LOST = 12'h06C;
+  localparam logic [11:0] IRQ_STATUS = 12'h070;
+  localparam logic [11:0] IRQ_ENABLE = 12'h074;
+  localparam logic [11:0] STAT_LOST = 12'h100;
+
+  localparam int IRQ_HIT_LOST = 0;
+  localparam int IRQ_TRIG_LOST = 1;
+
+  typedef longint cycle_list_t[$];
+
+  // CLOCK, RESET AND BLOCK UNDER TEST
+  logic clk;
+  logic rst_n = 1'b0;
+  longint count;
+  longint max_cycles = 200000;
+  logic test_mode = 1'b0;
+  logic trigger = 1'b0;
+
+  tw_apb_if apb (.clk(clk));
+  tw_axis_if axis (.clk(clk));
+
+  logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot;
+  logic [NUM_CHANNELS-1:0] tdl_activity;
+  logic [NUM_CHANNELS-1:0] tdl_enable;
+  logic tdl_half_res;
+  logic irq;
+
+  tw_tdc_harness #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS(NUM_TAPS)
+  ) harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count(count),
+      .max_cycles(max_cycles),
+      .test_mode(test_mode),
+      .trigger(trigger),
+      .tdl_snapshot(tdl_snapshot),
+      .tdl_activity(tdl_activity),
+      .tdl_enable(tdl_enable),
+      .tdl_half_res(tdl_half_res),
+      .irq(irq),
+      .apb(apb),
+      .axis(axis)
+  );
+
+  // ENVIRONMENT
+  tw_apb_bfm bfm;
+  tw_axis_sink sink;
+  tw_stream_checker stream;
+  tw_tdl_model line;
+  tw_ref_model model;
+  tw_scoreboard board;
+  tw_hit_gen gen;
+  int errors;
+  string test_name;
+  longint sink_offset;  // sink cycle minus count
+  int control_errors;
+  bit fast_quiet;  // skip the line model while every line is idle
+  bit check_close;  // the stream is always ready, so events must close within their bound
+  int first_epoch;
+  longint triggers_fired;  // pulses since the last reset
+
+  function void fail(string text);
+    errors++;
+    $error("TB %s", text);
+  endfunction
+
+  // DELAY-LINE DRIVER
+  function automatic bit line_idle();
+    if (line.seen_queue.size() != 0) return 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (line.edges[channel].size() != 0 || line.base_level[channel] ||
+          line.held_level[channel] || line.last_tap0[channel]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Every falling edge: record the line controls of this cycle, sample its
+  // snapshot, put the snapshot of three cycles back on the port and feed the
+  // reference model with the edges shown first. An idle line shows zeros, so
+  // long quiet stretches skip the model.
+  always @(negedge clk) begin
+    if (line != null && rst_n) begin
+      automatic tw_cfg cfg = model.cfg_at(count);
+      if (fast_quiet && line_idle()) begin
+        tdl_snapshot = '0;
+        tdl_activity = '0;
+      end else begin
+        line.set_controls(count, 64'(tdl_enable), tdl_half_res);
+        line.sample(count);
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = line.snapshot_of(count - 3, channel);
+          tdl_activity[channel] = line.activity_of(count - 2, channel);
+        end
+        while (line.seen_queue.size() > 0) model.process_edge(line.seen_queue.pop_front());
+        model.tick(count - 1);
+      end
+      if (tdl_enable !== cfg.ch_en[NUM_CHANNELS-1:0] || tdl_half_res !== cfg.half) begin
+        control_errors++;
+        if (control_errors <= 5)
+          fail($sformatf(
+               "cycle %0d: line enable %b half %b, expected %b and %b",
+               count,
+               tdl_enable,
+               tdl_half_res,
+               cfg.ch_en[NUM_CHANNELS-1:0],
+               cfg.half
+               ));
+        else errors++;
+      end
+    end else begin
+      tdl_snapshot = '0;
+      tdl_activity = '0;
+    end
+  end
+
+  // QUIET OUTPUTS IN RESET
+  always @(negedge clk) begin
+    if (!rst_n && line != null) begin
+      if (apb.pready !== 1'b0) fail("pready not low in reset");
+      if (axis.tvalid !== 1'b0) fail("tvalid not low in reset");
+    end
+  end
+
+  // HELPERS
+  task automatic reset_block(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    sink.active = 1'b0;
+    sink.reset();
+    repeat (cycles) @(negedge clk);
+    line.clear();
+    model.reset();
+    stream.reset();
+    gen.restart();
+    triggers_fired = 0;
+    sink.active = 1'b1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    sink_offset = longint'(sink.cycle) - count;
+  endtask
+
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
+    logic slverr;
+    bfm.write(addr, data, slverr);
+    if (slverr !== 1'b0) fail($sformatf("write 0x%03h: PSLVERR", addr));
+    model.apb_write(addr, data, 4'hF, count);
+  endtask
+
+  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    bfm.read(addr, data, slverr);
+    if (slverr !== 1'b0) fail($sformatf("read 0x%03h: PSLVERR", addr));
+  endtask
+
+  function automatic logic [31:0] mode_value(bit triggered, int edge_mode);
+    return {23'd0, 1'b0, 2'd0, 2'(edge_mode), 3'd0, triggered};
+  endfunction
+
+  // Triggered readout from the next frame boundary
+  task automatic setup(logic [7:0] channels, int edge_mode, int latency, int window);
+    write_reg(CH_EN_LO, 32'(channels));
+    write_reg(MODE, mode_value(1'b1, edge_mode));
+    write_reg(APPLY, 32'd1);
+    write_reg(TRIG_LAT, 32'(latency));
+    write_reg(TRIG_WIN, 32'(window));
+  endtask
+
+  task automatic wait_count(longint target);
+    while (count < target) @(negedge clk);
+  endtask
+
+  function automatic longint frame_start(longint frame);
+    return frame * FRAME;
+  endfunction
+
+  task automatic hits(logic [7:0] channels, longint first_cycle, longint last_cycle, real rate_mhz);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (channels[channel]) begin
+        void'(gen.poisson(channel, first_cycle, last_cycle, rate_mhz, 1000.0, 20000.0));
+      end
+    end
+  endtask
+
+  // Pulses of every channel a few cycles either side of a cycle
+  task automatic hits_around(longint cycle);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int side = -4; side <= 4; side += 4) begin
+        void'(gen.pulse_at_code(
+            channel, cycle + side + channel % 2, 20 + 29 * channel, 1200.0
+        ));
+      end
+    end
+  endtask
+
+  // TRIGGERS
+  // The pulse rises at a random phase of a cycle, so the stamp is the count
+  // of that cycle.
+  task automatic fire(int high_cycles, int low_cycles);
+    int phase = $urandom_range(CLOCK_PERIOD - 100, 20);
+    @(posedge clk);
+    #(phase);
+    trigger = 1'b1;
+    if (rst_n) begin
+      void'(model.add_trigger(count));
+      triggers_fired++;
+    end
+    #(high_cycles * CLOCK_PERIOD);
+    trigger = 1'b0;
+    #(low_cycles * CLOCK_PERIOD);
+  endtask
+
+  task automatic trigger_train(cycle_list_t cycles, int high_cycles, int low_cycles);
+    foreach (cycles[i]) begin
+      wait_count(cycles[i] - 1);
+      fire(high_cycles, low_cycles);
+    end
+  endtask
+
+  function automatic cycle_list_t random_times(longint first_cycle, longint last_cycle,
+                                               int min_gap, int max_gap);
+    cycle_list_t cycles;
+    longint cycle = first_cycle + longint'($urandom_range(max_gap, 0));
+    while (cycle < last_cycle) begin
+      cycles.push_back(cycle);
+      cycle += longint'($urandom_range(max_gap, min_gap));
+    end
+    return cycles;
+  endfunction
+
+  task automatic start_triggers(cycle_list_t cycles);
+    fork
+      trigger_train(cycles, 2, 2);
+    join_none
+  endtask
+
+  function automatic int events_received();
+    int total = 0;
+    foreach (stream.frames[i]) begin
+      if (stream.frames[i].epoch == stream.epoch && stream.frames[i].is_event) total++;
+    end
+    return total;
+  endfunction
+
+  function automatic int triggered_fired();
+    int total = 0;
+    foreach (model.triggers[i]) begin
+      if (model.triggers[i].epoch == model.epoch && model.triggers[i].triggered) total++;
+    end
+    return total;
+  endfunction
+
+  function automatic bit event_received(longint number);
+    foreach (stream.frames[i]) begin
+      if (stream.frames[i].epoch == stream.epoch && stream.frames[i].is_event &&
+          longint'(stream.frames[i].number) == number) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_frame_received(longint frame);
+    forever begin
+      @(negedge clk);
+      stream.poll();
+      if (stream.frames.size() > 0 && stream.frames[$].epoch == stream.epoch &&
+          !stream.frames[$].is_event && stream.frames[$].number >= frame) begin
+        break;
+      end
+    end
+  endtask
+
+  // Waits until every trigger of triggered mode has its event or is counted
+  // dropped
+  task automatic drain_events(longint limit);
+    logic [31:0] lost;
+    longint started = count;
+    forever begin
+      repeat (256) @(negedge clk);
+      stream.poll();
+      read_reg(TRIG_LOST, lost);
+      if (events_received() + int'(lost) >= triggered_fired()) break;
+      if (count - started > limit) begin
+        fail($sformatf(
+             "%0d events and %0d dropped of %0d triggers after %0d cycles",
+             events_received(),
+             lost,
+             triggered_fired(),
+             limit
+             ));
+        break;
+      end
+    end
+  endtask
+
+  // One more trigger after the traffic, whose trailer carries every loss
+  // still to be reported
+  task automatic last_event(longint limit);
+    tw_trigger final_trigger;
+    longint started;
+    drain_events(limit);
+    fire(2, 2);
+    final_trigger = model.triggers[$];
+    started = count;
+    while (!event_received(final_trigger.number)) begin
+      @(negedge clk);
+      stream.poll();
+      if (count - started > limit) begin
+        fail($sformatf("event %0d of the last trigger not received", final_trigger.number));
+        break;
+      end
+    end
+  endtask
+
+  // FINAL CHECKS
+  function automatic void note_trailers();
+    foreach (model.triggers[i]) begin
+      tw_trigger trigger_item = model.triggers[i];
+      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
+      trigger_item.trailer_count = longint'(trigger_item.received.trailer_cycle) - sink_offset;
+    end
+  endfunction
+
+  // Frames are sent for exactly the triggerless frames
+  function automatic void check_frames_sent();
+    bit seen[longint];
+    longint last = -1;
+    foreach (stream.frames[i]) begin
+      tw_frame frame = stream.frames[i];
+      longint  number = longint'(frame.number);
+      if (frame.epoch != stream.epoch || frame.is_event) continue;
+      seen[number] = 1'b1;
+      if (number > last) last = number;
+      if (model.cfg_at(frame_start(number)).triggered) begin
+        fail($sformatf("frame %0d sent in triggered mode", number));
+      end
+    end
+    for (longint number = 0; number <= last; number++) begin
+      if (!model.cfg_at(frame_start(number)).triggered && !seen.exists(number)) begin
+        fail($sformatf("triggerless frame %0d not sent", number));
+      end
+    end
+  endfunction
+
+  // Frames and events leave in the order of their start: a frame's first
+  // cycle, an event's trigger cycle
+  function automatic void check_stream_order();
+    longint cycle_of[longint];
+    longint last = -1;
+    foreach (model.triggers[i]) begin
+      if (model.triggers[i].epoch == model.epoch) begin
+        cycle_of[model.triggers[i].number] = model.triggers[i].cycle;
+      end
+    end
+    foreach (stream.frames[i]) begin
+      tw_frame frame = stream.frames[i];
+      longint  key;
+      if (frame.epoch != stream.epoch) continue;
+      if (!frame.is_event) key = frame_start(longint'(frame.number));
+      else if (cycle_of.exists(longint'(frame.number))) key = cycle_of[longint'(frame.number)];
+      else continue;
+      if (key < last) begin
+        fail($sformatf(
+             "%s %0d (from cycle %0d) sent after one from cycle %0d",
+             frame.is_event ? "event" : "frame",
+             frame.number,
+             key,
+             last
+             ));
+      end
+      last = key;
+    end
+  endfunction
+
+  // A trigger must be kept when fewer than 16 earlier triggers can still
+  // wait, and dropped when 16 earlier ones surely wait. A trigger waits at
+  // least until its window end, and no longer than until every group has
+  // read its window after its trailer.
+  function automatic void check_drops();
+    foreach (model.triggers[i]) begin
+      tw_trigger later = model.triggers[i];
+      int surely_open = 0;
+      int maybe_open = 0;
+      if (later.epoch != model.epoch || !later.triggered) continue;
+      foreach (model.triggers[j]) begin
+        tw_trigger earlier = model.triggers[j];
+        if (earlier.epoch != model.epoch || earlier.number >= later.number) continue;
+        if (!earlier.triggered || earlier.received == null) continue;
+        if (earlier.stop > later.cycle + SYNC_BOUND) surely_open++;
+        if (earlier.trailer_count + READ_SLACK >= later.cycle) maybe_open++;
+      end
+      if (later.received == null && maybe_open < TRIGGER_FIFO) begin
+        fail($sformatf(
+             "%s dropped with at most %0d earlier events open", later.describe(), maybe_open));
+      end
+      if (later.received != null && surely_open >= TRIGGER_FIFO) begin
+        fail($sformatf("%s kept with %0d earlier events open", later.describe(), surely_open));
+      end
+    end
+  endfunction
+
+  // On an always-ready stream each event's trailer follows its close, which
+  // comes at the latest TRIG_WIN + 1,032 cycles after the latest of its
+  // trigger, its window end and the previous close. The previous trailer
+  // bounds the previous close.
+  function automatic void check_close_bound();
+    longint previous = 0;
+    foreach (model.triggers[i]) begin
+      tw_trigger trigger_item = model.triggers[i];
+      longint window_end;
+      longint bound;
+      int window;
+      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
+      window = model.cfg_at(trigger_item.cycle).trig_win;
+      window_end = trigger_item.start + window;
+      if (trigger_item.stop > window_end) window_end = trigger_item.stop;
+      bound = trigger_item.cycle;
+      if (window_end > bound) bound = window_end;
+      if (previous > bound) bound = previous;
+      bound += window + EVENT_MARGIN + TRAILER_SLACK;
+      if (trigger_item.trailer_count > bound) begin
+        fail($sformatf(
+             "%s: trailer at %0d, after its close bound %0d",
+             trigger_item.describe(),
+             trigger_item.trailer_count,
+             bound
+             ));
+      end
+      previous = trigger_item.trailer_count;
+    end
+  endfunction
+
+  task automatic finish(bit lossless);
+    logic [31:0] value;
+    int stat_sum = 0;
+    int trailer_sum = 0;
+    int dropped = 0;
+    stream.poll();
+    note_trailers();
+    board.check(first_epoch, model.epoch);
+    board.check_events(first_epoch, model.epoch);
+    check_frames_sent();
+    check_stream_order();
+    check_drops();
+    if (check_close) check_close_bound();
+    foreach (board.dropped[i]) begin
+      if (board.dropped[i].epoch == model.epoch) dropped++;
+    end
+
+    // TRIGGER COUNTERS
+    read_reg(TRIG_COUNT, value);
+    if (longint'(value) != triggers_fired) begin
+      fail($sformatf("TRIG_COUNT reads %0d, %0d triggers sent", value, triggers_fired));
+    end
+    read_reg(TRIG_LOST, value);
+    if (int'(value) != dropped) begin
+      fail($sformatf("TRIG_LOST reads %0d, %0d events not received", value, dropped));
+    end
+
+    // LOST HITS
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      int least = board.missing_hits_of[channel] + board.missing_of[channel];
+      int most = board.missing_pairs_of[channel] + board.unmatched_of[channel] +
+          board.missing_of[channel];
+      read_reg(STAT_LOST + 12'(4 * channel), value);
+      stat_sum += int'(value);
+      if (lossless && value != 0) fail($sformatf("STAT_LOST[%0d] reads %0d", channel, value));
+      if (int'(value) < least || int'(value) > most) begin
+        fail($sformatf(
+             "STAT_LOST[%0d] reads %0d, outside %0d to %0d from the missing hits",
+             channel,
+             value,
+             least,
+             most
+             ));
+      end
+    end
+    foreach (stream.frames[i]) begin
+      if (stream.frames[i].epoch == stream.epoch) trailer_sum += stream.frames[i].lost_count;
+    end
+    if (trailer_sum != stat_sum) begin
+      fail($sformatf("trailers count %0d lost hits, STAT_LOST %0d", trailer_sum, stat_sum));
+    end
+
+    $display(
+        "RESULT test=%s triggers=%0d events=%0d dropped=%0d event_hits=%0d missing_pairs=%0d stat_lost=%0d frame_hits=%0d",
+        test_name, triggers_fired, board.events_checked, dropped, board.event_matched,
+        board.event_missing, stat_sum, board.matched);
+    if (board.events_checked == 0 || board.event_matched == 0) fail("no event hit was checked");
+    errors += board.errors + stream.errors + sink.errors;
+    if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
+    $display("TB PASS");
+    $finish;
+  endtask
+
+  // TESTS
+  // The bring-up script of the requirements, then 4 MHz pulses on every
+  // channel of the group while channels 0 to 3 are enabled. Runs stay far
+  // shorter than one table's 2^16 codes, so every hit is RAW.
+  task automatic test_bringup();
+    logic [31:0] value;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 90;
+    write_reg(CH_EN_LO, 32'h0000_000F);
+    write_reg(MODE, mode_value(1'b1, 1));
+    write_reg(APPLY, 32'd1);
+    write_reg(TRIG_LAT, 32'd5750);
+    write_reg(TRIG_WIN, 32'd575);
+    write_reg(CAL_CTRL, 32'h0000_1000);
+    write_reg(PWR_CTRL, 32'h0000_4001);
+    read_reg(STAT_LOST + 12'(4 * 5), value);
+    if (value != 0) fail($sformatf("STAT_LOST[5] reads %0d after the script", value));
+    hits(8'hFF, frame_start(1) + 50, frame_start(7), 4.0);
+    start_triggers(random_times(frame_start(1) + 200, frame_start(7), 300, 2500));
+    wait_count(frame_start(7) + 7000);
+    last_event(40000);
+    finish(1'b1);
+  endtask
+
+  // Every channel of the group at 4 MHz, at the lossless limit of R11
+  task automatic test_group_limit();
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 90;
+    setup(8'hFF, 0, 5750, 575);
+    hits(8'hFF, frame_start(1) + 50, frame_start(8), 4.0);
+    start_triggers(random_times(frame_start(2) + 1700, frame_start(8), 200, 3000));
+    wait_count(frame_start(8) + 7000);
+    last_event(40000);
+    finish(1'b1);
+  endtask
+
+  // Windows of 1,000 cycles with triggers 50 to 600 cycles apart
+  task automatic test_overlap();
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 80;
+    setup(8'hFF, 1, 1500, 1000);
+    hits(8'hFF, frame_start(1) + 50, frame_start(5), 2.0);
+    start_triggers(random_times(frame_start(1) + 1600, frame_start(5), 50, 600));
+    wait_count(frame_start(5) + 2000);
+    last_event(40000);
+    finish(1'b1);
+  endtask
+
+  // Sixteen triggers back to back at TRIG_LAT 5750 and 4 MHz (R10): every
+  // matched hit is sent once in each event, and each event closes in time
+  task automatic test_burst();
+    board.expect_no_loss = 1'b1;
+    check_close = 1'b1;
+    setup(8'hFF, 0, 5750, 575);
+    hits(8'hFF, frame_start(1) + 50, frame_start(6), 4.0);
+    wait_count(frame_start(3) + 100);
+    repeat (16) fire(2, 2);
+    wait_count(frame_start(4) + 2000);
+    repeat (16) fire(2 + $urandom_range(3), 2 + $urandom_range(3));
+    wait_count(frame_start(6) + 2000);
+    last_event(60000);
+    finish(1'b1);
+  endtask
+
+  // Seventeen triggers back to back whose windows end 1,900 cycles in the
+  // future, so the seventeenth finds sixteen waiting and is dropped
+  task automatic test_burst_drop();
+    logic [31:0] value;
+    longint drop_number;
+    board.expect_no_loss = 1'b1;
+    check_close = 1'b1;
+    write_reg(IRQ_ENABLE, 32'(1 << IRQ_TRIG_LOST));
+    setup(8'hFF, 0, 100, 2000);
+    hits(8'hFF, frame_start(1) + 50, frame_start(5), 4.0);
+
+    wait_count(frame_start(2) + 1000);
+    repeat (16) fire(2, 2);
+    if (irq !== 1'b0) fail("interrupt before any trigger was dropped");
+    fire(2, 2);
+    drop_number = model.triggers[$].number;
+    repeat (20) @(negedge clk);
+    if (irq !== 1'b1) fail("no interrupt after the seventeenth trigger");
+    read_reg(IRQ_STATUS, value);
+    if (!value[IRQ_TRIG_LOST]) fail($sformatf("IRQ_STATUS %0h after a dropped trigger", value));
+    write_reg(IRQ_STATUS, 32'(1 << IRQ_TRIG_LOST));
+    repeat (4) @(negedge clk);
+    if (irq !== 1'b0) fail("interrupt still set after its status was cleared");
+
+    // Later triggers carry on after the gap
+    wait_count(frame_start(3) + 3000);
+    fire(2, 2);
+    wait_count(frame_start(3) + 3400);
+    fire(3, 5);
+    wait_count(frame_start(5) + 2000);
+    last_event(60000);
+    if (event_received(drop_number)) fail($sformatf("event %0d was not dropped", drop_number));
+    finish(1'b1);
+  endtask
+
+  // TRIG_LAT and TRIG_WIN at their limits, written with every bit set
+  task automatic test_limits();
+    logic [31:0] value;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 90;
+    setup(8'hFF, 1, 0, 0);
+    write_reg(TRIG_LAT, 32'hFFFF_FFFF);
+    write_reg(TRIG_WIN, 32'hFFFF_FFFF);
+    read_reg(TRIG_LAT, value);
+    if (value != 32'd8191) fail($sformatf("TRIG_LAT reads %0d", value));
+    read_reg(TRIG_WIN, value);
+    if (value != 32'd4095) fail($sformatf("TRIG_WIN reads %0d", value));
+    hits(8'hFF, frame_start(1) + 50, frame_start(9), 0.8);
+    start_triggers(random_times(frame_start(1) + 6000, frame_start(9), 1000, 6000));
+    wait_count(frame_start(9) + 1000);
+    drain_events(60000);
+    write_reg(TRIG_WIN, 32'd0);
+    wait_count(frame_start(11) + 100);
+    fire(2, 2);
+    last_event(60000);
+    finish(1'b1);
+  endtask
+
+  // Windows longer than the latency, across frame boundaries
+  task automatic test_frame_cross();
+    cycle_list_t cycles;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 85;
+    setup(8'hFF, 1, 300, 800);
+    hits(8'hFF, frame_start(1) + 50, frame_start(6), 2.0);
+    for (longint frame = 2; frame <= 5; frame++) begin
+      hits_around(frame_start(frame));
+      cycles.push_back(frame_start(frame) - 250 + longint'($urandom_range(200)));
+      cycles.push_back(frame_start(frame) + 250 + longint'($urandom_range(20)));
+      cycles.push_back(frame_start(frame) + 1500 + longint'($urandom_range(1000)));
+    end
+    start_triggers(cycles);
+    wait_count(frame_start(6) + 1000);
+    last_event(40000);
+    finish(1'b1);
+  endtask
+
+  // Windows across the 20-bit stamp wrap, 256 frames after reset
+  task automatic test_stamp_wrap();
+    cycle_list_t cycles;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 90;
+    max_cycles = 1200000;
+    fast_quiet = 1'b1;
+    setup(8'hFF, 1, 2000, 1500);
+    hits(8'hFF, frame_start(1) + 50, frame_start(3), 2.0);
+    start_triggers(random_times(frame_start(1) + 2100, frame_start(3), 300, 1500));
+    wait_count(STAMP_SPAN - 9000);
+    hits(8'hFF, STAMP_SPAN - 6000, STAMP_SPAN + 6000, 3.0);
+    hits_around(STAMP_SPAN);
+    cycles = '{
+        STAMP_SPAN - 100,
+        STAMP_SPAN + 500,
+        STAMP_SPAN + 1000,
+        STAMP_SPAN + 1700,
+        STAMP_SPAN + 2000,
+        STAMP_SPAN + 3500,
+        STAMP_SPAN + 5000
+    };
+    trigger_train(cycles, 2, 2);
+    wait_count(STAMP_SPAN + 7000);
+    last_event(40000);
+    finish(1'b1);
+  endtask
+
+  // The stream stops for 15,000 cycles while triggers keep arriving, so the
+  // pending windows hold the buffer full, the trigger FIFO fills and events
+  // close at their deadlines (R16). Every hit must be sent or counted, and
+  // well after the release nothing is lost.
+  task automatic test_stall();
+    localparam longint STALL_CYCLES = 15000;
+    longint stall_start = frame_start(3) + 500;
+    longint release_count = stall_start + STALL_CYCLES;
+    longint recovered = release_count + 2000 + 3500 + 3000;
+    longint bound = 0;
+    int late_words = 0;
+    int closed_in_stall = 0;
+    int stall_arrivals = 0;
+    board.expect_no_loss = 1'b1;
+    setup(8'hFF, 0, 2000, 1500);
+    hits(8'hFF, frame_start(1) + 50, frame_start(11), 6.0);
+    start_triggers(random_times(frame_start(1) + 2100, frame_start(11), 800, 2000));
+    wait_count(stall_start);
+    sink.stall(int'(STALL_CYCLES));
+    wait_count(frame_start(11) + 4000);
+    foreach (model.hits[i]) begin
+      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle < recovered) begin
+        model.hits[i].may_lose = 1'b1;
+      end
+      if (model.hits[i].cycle >= stall_start && model.hits[i].cycle < release_count) begin
+        stall_arrivals++;
+      end
+    end
+    last_event(80000);
+    stream.poll();
+    note_trailers();
+
+    // Events whose deadline bound passed during the stall closed then. Those
+    // sent wholly after it began can only hold the words that were already
+    // between the merger and the port.
+    foreach (model.triggers[i]) begin
+      tw_trigger trigger_item = model.triggers[i];
+      int window;
+      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
+      if (trigger_item.trailer_count < stall_start) begin
+        bound = trigger_item.trailer_count;
+        continue;
+      end
+      window = model.cfg_at(trigger_item.cycle).trig_win;
+      if (trigger_item.cycle > bound) bound = trigger_item.cycle;
+      if (trigger_item.start + window > bound) bound = trigger_item.start + window;
+      bound += window + EVENT_MARGIN;
+      if (bound >= release_count) break;
+      closed_in_stall++;
+      if (longint'(trigger_item.received.header_cycle) - sink_offset >= stall_start) begin
+        late_words += trigger_item.received.hits.size();
+      end
+    end
+    $display(
+        "RESULT stall: %0d hits arrived during it, %0d events due to close in it sent %0d hit words",
+        stall_arrivals, closed_in_stall, late_words);
+    if (closed_in_stall == 0) fail("no event was due to close during the stall");
+    if (late_words > OUTPUT_SLACK) begin
+      fail($sformatf("%0d hit words sent in events due to close during the stall", late_words));
+    end
+    finish(1'b0);
+  endtask
+
+  // Triggerless to triggered, a TRIG_LAT change and back, with hits and
+  // triggers at every boundary (R8)
+  task automatic test_mode_change();
+    cycle_list_t cycles;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 85;
+    stream.frame_gaps = 1'b1;
+    write_reg(CH_EN_LO, 32'h0000_00FF);
+    write_reg(MODE, mode_value(1'b0, 1));
+    write_reg(APPLY, 32'd1);
+    write_reg(TRIG_LAT, 32'd5750);
+    write_reg(TRIG_WIN, 32'd575);
+    hits(8'hFF, frame_start(1) + 50, frame_start(10) - 50, 2.0);
+    for (longint frame = 2; frame <= 8; frame++) hits_around(frame_start(frame));
+
+    cycles = '{
+        frame_start(2) + 1500,
+        frame_start(3) + 20,
+        frame_start(3) + 2000,
+        frame_start(3) + 5500,
+        frame_start(3) + 5900,
+        frame_start(5) - 60,
+        frame_start(5) - 12,
+        frame_start(5) + 10,
+        frame_start(5) + 700,
+        frame_start(6) + 1000,
+        frame_start(7) - 100,
+        frame_start(7) - 20,
+        frame_start(7) + 10,
+        frame_start(7) + 3000
+    };
+    start_triggers(cycles);
+    wait_count(frame_start(2) + 500);
+    write_reg(MODE, mode_value(1'b1, 1));
+    write_reg(APPLY, 32'd1);
+    wait_count(frame_start(4) + 500);
+    write_reg(TRIG_LAT, 32'd1000);
+    wait_count(frame_start(6) + 500);
+    write_reg(MODE, mode_value(1'b0, 1));
+    write_reg(APPLY, 32'd1);
+    wait_frame_received(10);
+    finish(1'b1);
+  endtask
+
+  // Reset while an event is sent, then a trigger and an APB read in the
+  // first cycle after reset. The trigger is taken in triggerless mode and
+  // uses up event number 0.
+  task automatic test_reset_event();
+    cycle_list_t cycles;
+    logic [31:0] value;
+    logic slverr;
+    longint first_cycle = -1;
+    first_epoch = model.epoch;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 90;
+    setup(8'hFF, 1, 2000, 1000);
+    hits(8'hFF, frame_start(1) + 50, frame_start(4), 3.0);
+    cycles = random_times(frame_start(1) + 2100, frame_start(3) + 600, 300, 900);
+    cycles.push_back(frame_start(3) + 934);
+    start_triggers(cycles);
+    wait_count(frame_start(3) + 1234);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    sink.active = 1'b0;
+    sink.reset();
+    repeat (8) @(negedge clk);
+    line.clear();
+    model.reset();
+    stream.reset();
+    gen.restart();
+    triggers_fired = 0;
+    fork
+      begin
+        @(negedge clk);
+        sink.active = 1'b1;
+        rst_n = 1'b1;
+      end
+      bfm.read(ID, value, slverr);
+      begin
+        @(negedge clk);
+        #($urandom_range(CLOCK_PERIOD / 2 - 100, 100));
+        trigger = 1'b1;
+        first_cycle = count;
+        void'(model.add_trigger(count));
+        triggers_fired++;
+        #(2 * CLOCK_PERIOD);
+        trigger = 1'b0;
+      end
+    join
+    if (value !== 32'h5457_4443 || slverr !== 1'b0) begin
+      fail($sformatf("first read after reset: ID %08h PSLVERR %b", value, slverr));
+    end
+    if (first_cycle != 0) fail($sformatf("trigger after reset in cycle %0d", first_cycle));
+    @(negedge clk);
+    sink_offset = longint'(sink.cycle) - count;
+
+    setup(8'hFF, 1, 2000, 1000);
+    hits(8'hFF, frame_start(1) + 50, frame_start(4), 3.0);
+    start_triggers(random_times(frame_start(1) + 2100, frame_start(4), 300, 900));
+    foreach (model.hits[i]) begin
+      if (model.hits[i].epoch == first_epoch) model.hits[i].may_lose = 1'b1;
+    end
+    wait_count(frame_start(4) + 2000);
+    last_event(40000);
+    finish(1'b1);
+  endtask
+
+  // Every channel at 8 MHz keeps about 700 live hits against the 512-entry
+  // buffer (R11). Every loss must be counted and the events go on. From
+  // frame 7 the rate drops to 1 MHz, and later hits are all sent.
+  task automatic test_above_limit();
+    logic [31:0] value;
+    longint recovered = frame_start(7) + 5750 + 575 + 3000;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 90;
+    write_reg(IRQ_ENABLE, 32'(1 << IRQ_HIT_LOST));
+    setup(8'hFF, 0, 5750, 575);
+    hits(8'hFF, frame_start(1) + 50, frame_start(7), 8.0);
+    hits(8'hFF, frame_start(7), frame_start(11), 1.0);
+    start_triggers(random_times(frame_start(2) + 1700, frame_start(11), 500, 3000));
+    wait_count(frame_start(11) + 7000);
+    foreach (model.hits[i]) begin
+      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle < recovered) begin
+        model.hits[i].may_lose = 1'b1;
+      end
+    end
+    last_event(60000);
+    read_reg(IRQ_STATUS, value);
+    if (!value[IRQ_HIT_LOST]) fail("HIT_LOST not in IRQ_STATUS above the limit");
+    if (irq !== 1'b1) fail("no interrupt for lost hits");
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      logic [31:0] lost;
+      read_reg(STAT_LOST + 12'(4 * channel), lost);
+      value = (channel == 0) ? lost : value + lost;
+    end
+    if (value == 0) fail("no hit lost above the limit");
+    finish(1'b0);
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "bringup": test_bringup();
+      "group_limit": test_group_limit();
+      "overlap": test_overlap();
+      "burst": test_burst();
+      "burst_drop": test_burst_drop();
+      "limits": test_limits();
+      "frame_cross": test_frame_cross();
+      "stamp_wrap": test_stamp_wrap();
+      "stall": test_stall();
+      "mode_change": test_mode_change();
+      "reset_event": test_reset_event();
+      "above_limit": test_above_limit();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    bfm = new(apb);
+    sink = new(axis);
+    stream = new(sink);
+    line = new(NUM_CHANNELS, NUM_TAPS);
+    model = new(NUM_CHANNELS);
+    board = new(model, stream);
+    gen = new(line);
+    if (!stream.crc_selftest()) fail("CRC self-test");
+    fork
+      sink.run();
+      stream.run();
+    join_none
+    reset_block(5);
+    first_epoch = model.epoch;
+    run_test(test_name);
+  end
+
+endmodule
