@@ -22,7 +22,7 @@ class tw_ref_model;
   int edges_suppressed;
 
   // TRIGGERS
-  tw_trigger triggers[$];  // every trigger of every epoch
+  tw_trigger_event triggers[$];  // every trigger of every epoch
   longint trigger_count;  // triggers of the epoch, the next event number
 
   // PER CHANNEL
@@ -300,8 +300,8 @@ class tw_ref_model;
 
   // TRIGGERS AND WINDOWS
   // A trigger that rose at the pin during the given cycle
-  function tw_trigger add_trigger(longint cycle);
-    tw_trigger trigger = new();
+  function tw_trigger_event add_trigger(longint cycle);
+    tw_trigger_event trigger = new();
     trigger.epoch = epoch;
     trigger.number = trigger_count;
     trigger.cycle = cycle;
@@ -320,7 +320,7 @@ class tw_ref_model;
   // A window is cut at the boundaries where the readout mode or TRIG_LAT
   // changes, so that it only holds hits of its trigger's own configuration.
   // Only valid for a trigger of the current epoch.
-  function void place_window(tw_trigger trigger);
+  function void place_window(tw_trigger_event trigger);
     tw_cfg  cfg = cfg_at(trigger.cycle);
     longint low = 0;
     longint high = trigger.cycle + 2 * FRAME_CYCLES * 4;

@@ -27,7 +27,7 @@ class tw_scoreboard;
   int missing_pairs_of[];  // last epoch, per channel
   int missing_hits_of[];  // the same, each hit once
   int unmatched_of[];  // hits in no received window, last epoch
-  tw_trigger dropped[$];  // triggers of triggered mode with no event received
+  tw_trigger_event dropped[$];  // triggers of triggered mode with no event received
 
   local tw_exp_hit by_frame[longint][$];
   local int reports;
@@ -144,7 +144,8 @@ class tw_scoreboard;
     // MISSING HITS
     foreach (model.hits[i]) begin
       tw_exp_hit hit = model.hits[i];
-      if (hit.epoch < first_epoch || hit.epoch > last_epoch || hit.matched || hit.triggered) continue;
+      if (hit.epoch < first_epoch || hit.epoch > last_epoch || hit.matched) continue;
+      if (hit.triggered) continue;
       if (!last_frame.exists(hit.epoch) || hit.frame() > last_frame[hit.epoch]) begin
         unchecked++;
         continue;
@@ -187,12 +188,12 @@ class tw_scoreboard;
   // Compares every received event with the windows of the model's triggers.
   // Triggers of triggered mode without an event are listed as dropped.
   function void check_events(int first_epoch, int last_epoch);
-    tw_trigger by_key[longint];
+    tw_trigger_event by_key[longint];
     bit covered[int];
     bit missed[int];
 
     foreach (model.triggers[i]) begin
-      tw_trigger trigger = model.triggers[i];
+      tw_trigger_event trigger = model.triggers[i];
       if (trigger.epoch < first_epoch || trigger.epoch > last_epoch) continue;
       if (trigger.epoch == model.epoch) model.place_window(trigger);
       trigger.received = null;
@@ -207,7 +208,7 @@ class tw_scoreboard;
 
     foreach (stream.frames[f]) begin
       tw_frame frame = stream.frames[f];
-      tw_trigger trigger;
+      tw_trigger_event trigger;
       longint event_key = (longint'(frame.epoch) << 44) | longint'(frame.number);
       int candidates[$];
       bit used[];
@@ -286,7 +287,7 @@ class tw_scoreboard;
 
     // DROPPED TRIGGERS AND HITS IN NO WINDOW
     foreach (model.triggers[i]) begin
-      tw_trigger trigger = model.triggers[i];
+      tw_trigger_event trigger = model.triggers[i];
       if (trigger.epoch < first_epoch || trigger.epoch > last_epoch) continue;
       if (trigger.triggered && trigger.received == null) dropped.push_back(trigger);
     end

@@ -329,7 +329,7 @@ module tb_tdc_trig;
   // One more trigger after the traffic, whose trailer carries every loss
   // still to be reported
   task automatic last_event(longint limit);
-    tw_trigger final_trigger;
+    tw_trigger_event final_trigger;
     longint started;
     drain_events(limit);
     fire(2, 2);
@@ -348,7 +348,7 @@ module tb_tdc_trig;
   // FINAL CHECKS
   function automatic void note_trailers();
     foreach (model.triggers[i]) begin
-      tw_trigger trigger_item = model.triggers[i];
+      tw_trigger_event trigger_item = model.triggers[i];
       if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
       trigger_item.trailer_count = longint'(trigger_item.received.trailer_cycle) - sink_offset;
     end
@@ -411,12 +411,12 @@ module tb_tdc_trig;
   // read its window after its trailer.
   function automatic void check_drops();
     foreach (model.triggers[i]) begin
-      tw_trigger later = model.triggers[i];
+      tw_trigger_event later = model.triggers[i];
       int surely_open = 0;
       int maybe_open = 0;
       if (later.epoch != model.epoch || !later.triggered) continue;
       foreach (model.triggers[j]) begin
-        tw_trigger earlier = model.triggers[j];
+        tw_trigger_event earlier = model.triggers[j];
         if (earlier.epoch != model.epoch || earlier.number >= later.number) continue;
         if (!earlier.triggered || earlier.received == null) continue;
         if (earlier.stop > later.cycle + SYNC_BOUND) surely_open++;
@@ -439,7 +439,7 @@ module tb_tdc_trig;
   function automatic void check_close_bound();
     longint previous = 0;
     foreach (model.triggers[i]) begin
-      tw_trigger trigger_item = model.triggers[i];
+      tw_trigger_event trigger_item = model.triggers[i];
       longint window_end;
       longint bound;
       int window;
@@ -580,12 +580,12 @@ module tb_tdc_trig;
     board.expect_no_loss = 1'b1;
     check_close = 1'b1;
     setup(8'hFF, 0, 5750, 575);
-    hits(8'hFF, frame_start(1) + 50, frame_start(6), 4.0);
+    hits(8'hFF, frame_start(1) + 50, frame_start(7), 4.0);
     wait_count(frame_start(3) + 100);
     repeat (16) fire(2, 2);
-    wait_count(frame_start(4) + 2000);
+    wait_count(frame_start(5) + 1000);
     repeat (16) fire(2 + $urandom_range(3), 2 + $urandom_range(3));
-    wait_count(frame_start(6) + 2000);
+    wait_count(frame_start(7) + 2000);
     last_event(60000);
     finish(1'b1);
   endtask
@@ -731,7 +731,7 @@ module tb_tdc_trig;
     // sent wholly after it began can only hold the words that were already
     // between the merger and the port.
     foreach (model.triggers[i]) begin
-      tw_trigger trigger_item = model.triggers[i];
+      tw_trigger_event trigger_item = model.triggers[i];
       int window;
       if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
       if (trigger_item.trailer_count < stall_start) begin

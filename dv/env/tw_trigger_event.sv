@@ -1,5 +1,5 @@
 // One trigger as the reference model tracks it, and its event once received.
-class tw_trigger;
+class tw_trigger_event;
   int epoch;
   longint number;  // event number, counted over every trigger since reset
   longint cycle;  // cycle in which the pulse rose at the pin
