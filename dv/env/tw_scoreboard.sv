@@ -185,6 +185,23 @@ class tw_scoreboard;
     return fits(hit, as_frame);
   endfunction
 
+  // Gives each trigger the event received for it, without checking it
+  function void link_events(int first_epoch, int last_epoch);
+    tw_trigger_event by_key[longint];
+    foreach (model.triggers[i]) begin
+      tw_trigger_event trigger = model.triggers[i];
+      if (trigger.epoch < first_epoch || trigger.epoch > last_epoch) continue;
+      trigger.received = null;
+      by_key[(longint'(trigger.epoch) << 44) | trigger.number] = trigger;
+    end
+    foreach (stream.frames[f]) begin
+      tw_frame frame = stream.frames[f];
+      longint  event_key = (longint'(frame.epoch) << 44) | longint'(frame.number);
+      if (!frame.is_event || !by_key.exists(event_key)) continue;
+      if (by_key[event_key].received == null) by_key[event_key].received = frame;
+    end
+  endfunction
+
   // Compares every received event with the windows of the model's triggers.
   // Triggers of triggered mode without an event are listed as dropped.
   function void check_events(int first_epoch, int last_epoch);

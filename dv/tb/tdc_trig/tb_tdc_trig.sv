@@ -468,16 +468,20 @@ module tb_tdc_trig;
     int stat_sum = 0;
     int trailer_sum = 0;
     int dropped = 0;
+    int cut_events = 0;
     stream.poll();
-    note_trailers();
     board.check(first_epoch, model.epoch);
     board.check_events(first_epoch, model.epoch);
+    note_trailers();
     check_frames_sent();
     check_stream_order();
     check_drops();
     if (check_close) check_close_bound();
     foreach (board.dropped[i]) begin
       if (board.dropped[i].epoch == model.epoch) dropped++;
+    end
+    foreach (model.triggers[i]) begin
+      if (model.triggers[i].received != null && model.triggers[i].cut) cut_events++;
     end
 
     // TRIGGER COUNTERS
@@ -516,8 +520,8 @@ module tb_tdc_trig;
     end
 
     $display(
-        "RESULT test=%s triggers=%0d events=%0d dropped=%0d event_hits=%0d missing_pairs=%0d stat_lost=%0d frame_hits=%0d",
-        test_name, triggers_fired, board.events_checked, dropped, board.event_matched,
+        "RESULT test=%s triggers=%0d events=%0d cut=%0d dropped=%0d event_hits=%0d missing_pairs=%0d stat_lost=%0d frame_hits=%0d",
+        test_name, triggers_fired, board.events_checked, cut_events, dropped, board.event_matched,
         board.event_missing, stat_sum, board.matched);
     if (board.events_checked == 0 || board.event_matched == 0) fail("no event hit was checked");
     errors += board.errors + stream.errors + sink.errors;
@@ -725,6 +729,7 @@ module tb_tdc_trig;
     end
     last_event(80000);
     stream.poll();
+    board.link_events(first_epoch, model.epoch);
     note_trailers();
 
     // Events whose deadline bound passed during the stall closed then. Those
