@@ -566,11 +566,14 @@ module tb_tdc_trig;
     finish(1'b1);
   endtask
 
-  // Windows of 1,000 cycles with triggers 50 to 600 cycles apart
+  // Windows of 1,000 cycles with triggers 50 to 600 cycles apart, in
+  // LEAD_TRAIL or, with +EDGES=2, TOT mode
   task automatic test_overlap();
+    int edge_mode = 1;
+    void'($value$plusargs("EDGES=%d", edge_mode));
     board.expect_no_loss = 1'b1;
     sink.ready_percent = 80;
-    setup(8'hFF, 1, 1500, 1000);
+    setup(8'hFF, edge_mode, 1500, 1000);
     hits(8'hFF, frame_start(1) + 50, frame_start(5), 2.0);
     start_triggers(random_times(frame_start(1) + 1600, frame_start(5), 50, 600));
     wait_count(frame_start(5) + 2000);
