@@ -581,19 +581,50 @@ module tb_tdc_trig;
     finish(1'b1);
   endtask
 
-  // Sixteen triggers back to back at TRIG_LAT 5750 and 4 MHz (R10): every
-  // matched hit is sent once in each event, and each event closes in time
-  task automatic test_burst();
-    board.expect_no_loss = 1'b1;
+  // Sixteen triggers back to back at TRIG_LAT 5750, twice, and each event
+  // closes in time (R10). Queued triggers add their waiting time to the
+  // span the buffer must hold, so at 4 MHz hits may be lost and must be
+  // counted, while at 2 MHz every matched hit is sent in each event.
+  task automatic test_burst(real rate_mhz, bit lossless);
+    board.expect_no_loss = lossless;
     check_close = 1'b1;
     setup(8'hFF, 0, 5750, 575);
-    hits(8'hFF, frame_start(1) + 50, frame_start(7), 4.0);
+    hits(8'hFF, frame_start(1) + 50, frame_start(7), rate_mhz);
     wait_count(frame_start(3) + 100);
     repeat (16) fire(2, 2);
     wait_count(frame_start(5) + 1000);
     repeat (16) fire(2 + $urandom_range(3), 2 + $urandom_range(3));
     wait_count(frame_start(7) + 2000);
     last_event(60000);
+    finish(lossless);
+  endtask
+
+  // TRIG_WIN above TRIG_LAT, with windows whose ends are cut by a TRIG_LAT
+  // change and by a change to triggerless mode after their trigger (R20)
+  task automatic test_late_end();
+    cycle_list_t cycles;
+    board.expect_no_loss = 1'b1;
+    sink.ready_percent = 90;
+    stream.frame_gaps = 1'b1;
+    setup(8'hFF, 1, 300, 2000);
+    hits(8'hFF, frame_start(1) + 50, frame_start(8) - 50, 2.0);
+    for (longint frame = 3; frame <= 5; frame++) hits_around(frame_start(frame));
+    cycles = random_times(frame_start(1) + 400, frame_start(2) + 3000, 300, 1500);
+    cycles.push_back(frame_start(3) - 700);
+    cycles.push_back(frame_start(3) - 150);
+    cycles.push_back(frame_start(3) + 100);
+    cycles.push_back(frame_start(3) + 2500);
+    cycles.push_back(frame_start(5) - 1500);
+    cycles.push_back(frame_start(5) - 500);
+    cycles.push_back(frame_start(5) - 10);
+    cycles.push_back(frame_start(5) + 200);
+    start_triggers(cycles);
+    wait_count(frame_start(2) + 500);
+    write_reg(TRIG_LAT, 32'd200);
+    wait_count(frame_start(4) + 500);
+    write_reg(MODE, mode_value(1'b0, 1));
+    write_reg(APPLY, 32'd1);
+    wait_frame_received(7);
     finish(1'b1);
   endtask
 
@@ -911,7 +942,9 @@ module tb_tdc_trig;
       "bringup": test_bringup();
       "group_limit": test_group_limit();
       "overlap": test_overlap();
-      "burst": test_burst();
+      "burst": test_burst(4.0, 1'b0);
+      "burst_lossless": test_burst(2.0, 1'b1);
+      "late_end": test_late_end();
       "burst_drop": test_burst_drop();
       "limits": test_limits();
       "frame_cross": test_frame_cross();
