@@ -85,7 +85,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Medium
      - No scan starts before the buffer head. Windows are cut at the
        boundary where the readout mode or TRIG_LAT changed, and flagged.
-     - Top-level test not written yet
+     - tdc_trig mode_change and late_end (every hit once in its frame or
+       in each matching event, cut events flagged)
    * - R9
      - At 8 MHz per channel a frame scan that chases the live write
        pointer skips the next frame's hits until its deadline, and loss
@@ -100,15 +101,18 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - High
      - The event deadline counts from the latest of arrival, window end
        and the previous close. Buffer stamps are 20 bits.
-     - group_buffer windows_overlap (overlapping windows); top-level burst
-       test not written yet
+     - group_buffer windows_overlap (overlapping windows); tdc_trig burst
+       (16-trigger bursts at 4 MHz, events within their close bound, losses
+       counted), burst_lossless (the same at 2 MHz, no hit lost) and
+       burst_drop (the seventeenth trigger dropped and counted)
    * - R11
      - TRIG_LAT 5750 at 8 MHz per channel needs about 640 live hits per
        group against 512 entries.
      - Medium
      - None in the design, the buffer size is the requirements'. The
        limit is stated in the specification.
-     - Not built (triggered readout)
+     - tdc_trig group_limit and bringup (4 MHz per channel, no hit lost),
+       above_limit (8 MHz, every loss counted, events go on)
    * - R12
      - Half resolution saves only about 12% when every register is
        clocked, since the encoders are a quarter of the flops.
@@ -149,8 +153,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Medium
      - Every FIFO head is checked in every cycle, also while the arbiter
        is stalled, and dropped and counted when it reaches 2^14 cycles.
-     - Arbiter design; the triggered test that stalls the buffer is not
-       built
+     - Arbiter design; tdc_trig stall and stall_long (stalls of 15,000
+       and 40,000 cycles fill the buffer and the trigger FIFO, events close
+       at their deadlines, every hit sent or counted)
    * - R17
      - A channel disabled at a boundary with an edge in the frame's last
        cycle is dropped from span completion while its record is still in
@@ -192,7 +197,7 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        window has ended. A boundary that cuts it finds it still in the
        trigger FIFO and shortens it there.
      - group_buffer windows_late_end and windows_wrap (late releases);
-       top-level mode-change test not written yet
+       tdc_trig late_end
    * - R21
      - A group with no window to read frees hits up to TRIG_LAT + 16
        cycles back, while a window whose end has not passed waits in the
@@ -202,8 +207,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - The stale horizon is never later than the start of the oldest
        window not yet released, and a group uses it only once it has read
        every released window.
-     - Trigger unit design; top-level test with TRIG_WIN above TRIG_LAT
-       not written yet
+     - Trigger unit design; tdc_trig late_end and frame_cross (TRIG_WIN
+       above TRIG_LAT, no hit lost)
    * - R22
      - The stream is stalled for many frames while the host toggles the
        readout mode at every boundary. Every switch takes a place in the

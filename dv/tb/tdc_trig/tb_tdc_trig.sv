@@ -733,26 +733,31 @@ module tb_tdc_trig;
     finish(1'b1);
   endtask
 
-  // The stream stops for 15,000 cycles while triggers keep arriving, so the
-  // pending windows hold the buffer full, the trigger FIFO fills and events
-  // close at their deadlines (R16). Every hit must be sent or counted, and
-  // well after the release nothing is lost.
+  // The stream stops for 15,000 cycles (+STALL_CYCLES=N) while triggers keep
+  // arriving, so the pending windows hold the buffer full, the trigger FIFO
+  // fills and events close at their deadlines (R16). Every hit must be sent
+  // or counted, and well after the release nothing is lost.
   task automatic test_stall();
-    localparam longint STALL_CYCLES = 15000;
+    longint stall_cycles = 15000;
     longint stall_start = frame_start(3) + 500;
-    longint release_count = stall_start + STALL_CYCLES;
-    longint recovered = release_count + 2000 + 3500 + 3000;
+    longint release_count;
+    longint recovered;
+    longint last_cycle;
     longint bound = 0;
     int late_words = 0;
     int closed_in_stall = 0;
     int stall_arrivals = 0;
+    void'($value$plusargs("STALL_CYCLES=%d", stall_cycles));
+    release_count = stall_start + stall_cycles;
+    recovered = release_count + 2000 + 3500 + 3000;
+    last_cycle = (release_count / FRAME + 6) * FRAME;
     board.expect_no_loss = 1'b1;
     setup(8'hFF, 0, 2000, 1500);
-    hits(8'hFF, frame_start(1) + 50, frame_start(11), 6.0);
-    start_triggers(random_times(frame_start(1) + 2100, frame_start(11), 800, 2000));
+    hits(8'hFF, frame_start(1) + 50, last_cycle, 6.0);
+    start_triggers(random_times(frame_start(1) + 2100, last_cycle, 800, 2000));
     wait_count(stall_start);
-    sink.stall(int'(STALL_CYCLES));
-    wait_count(frame_start(11) + 4000);
+    sink.stall(int'(stall_cycles));
+    wait_count(last_cycle + 4000);
     foreach (model.hits[i]) begin
       if (model.hits[i].epoch == model.epoch && model.hits[i].cycle < recovered) begin
         model.hits[i].may_lose = 1'b1;
