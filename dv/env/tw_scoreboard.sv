@@ -33,9 +33,9 @@ class tw_scoreboard;
   local int reports;
 
   function new(tw_ref_model model, tw_stream_checker stream);
-    this.model  = model;
+    this.model = model;
     this.stream = stream;
-    missing_of  = new[model.num_channels];
+    missing_of = new[model.num_channels];
     missing_pairs_of = new[model.num_channels];
     missing_hits_of = new[model.num_channels];
     unmatched_of = new[model.num_channels];
@@ -192,7 +192,7 @@ class tw_scoreboard;
       tw_trigger_event trigger = model.triggers[i];
       if (trigger.epoch < first_epoch || trigger.epoch > last_epoch) continue;
       trigger.received = null;
-      by_key[(longint'(trigger.epoch) << 44) | trigger.number] = trigger;
+      by_key[(longint'(trigger.epoch)<<44)|trigger.number] = trigger;
     end
     foreach (stream.frames[f]) begin
       tw_frame frame = stream.frames[f];
@@ -214,7 +214,7 @@ class tw_scoreboard;
       if (trigger.epoch < first_epoch || trigger.epoch > last_epoch) continue;
       if (trigger.epoch == model.epoch) model.place_window(trigger);
       trigger.received = null;
-      by_key[(longint'(trigger.epoch) << 44) | trigger.number] = trigger;
+      by_key[(longint'(trigger.epoch)<<44)|trigger.number] = trigger;
     end
     dropped.delete();
     foreach (missing_pairs_of[channel]) begin

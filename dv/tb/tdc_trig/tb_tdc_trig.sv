@@ -38,12 +38,12 @@ module tb_tdc_trig;
   typedef longint cycle_list_t[$];
 
   // CLOCK, RESET AND BLOCK UNDER TEST
-  logic clk;
-  logic rst_n = 1'b0;
+  logic   clk;
+  logic   rst_n = 1'b0;
   longint count;
   longint max_cycles = 200000;
-  logic test_mode = 1'b0;
-  logic trigger = 1'b0;
+  logic   test_mode = 1'b0;
+  logic   trigger = 1'b0;
 
   tw_apb_if apb (.clk(clk));
   tw_axis_if axis (.clk(clk));
@@ -218,9 +218,7 @@ module tb_tdc_trig;
   task automatic hits_around(longint cycle);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int side = -4; side <= 4; side += 4) begin
-        void'(gen.pulse_at_code(
-            channel, cycle + side + channel % 2, 20 + 29 * channel, 1200.0
-        ));
+        void'(gen.pulse_at_code(channel, cycle + side + channel % 2, 20 + 29 * channel, 1200.0));
       end
     end
   endtask
@@ -249,8 +247,8 @@ module tb_tdc_trig;
     end
   endtask
 
-  function automatic cycle_list_t random_times(longint first_cycle, longint last_cycle,
-                                               int min_gap, int max_gap);
+  function automatic cycle_list_t random_times(longint first_cycle, longint last_cycle, int min_gap,
+                                               int max_gap);
     cycle_list_t cycles;
     longint cycle = first_cycle + longint'($urandom_range(max_gap, 0));
     while (cycle < last_cycle) begin
@@ -335,7 +333,9 @@ module tb_tdc_trig;
     fire(2, 2);
     final_trigger = model.triggers[$];
     started = count;
-    while (!event_received(final_trigger.number)) begin
+    while (!event_received(
+        final_trigger.number
+    )) begin
       @(negedge clk);
       stream.poll();
       if (count - started > limit) begin
@@ -378,7 +378,7 @@ module tb_tdc_trig;
   // Frames and events leave in the order of their start: a frame's first
   // cycle, an event's trigger cycle
   function automatic void check_stream_order();
-    longint cycle_of[longint];
+    longint cycle_of  [longint];
     longint last = -1;
     foreach (model.triggers[i]) begin
       if (model.triggers[i].epoch == model.epoch) begin
@@ -537,7 +537,7 @@ module tb_tdc_trig;
   task automatic test_bringup();
     logic [31:0] value;
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
+    sink.ready_percent   = 90;
     write_reg(CH_EN_LO, 32'h0000_000F);
     write_reg(MODE, mode_value(1'b1, 1));
     write_reg(APPLY, 32'd1);
@@ -557,7 +557,7 @@ module tb_tdc_trig;
   // Every channel of the group at 4 MHz, at the lossless limit of R11
   task automatic test_group_limit();
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
+    sink.ready_percent   = 90;
     setup(8'hFF, 0, 5750, 575);
     hits(8'hFF, frame_start(1) + 50, frame_start(8), 4.0);
     start_triggers(random_times(frame_start(2) + 1700, frame_start(8), 200, 3000));
@@ -572,7 +572,7 @@ module tb_tdc_trig;
     int edge_mode = 1;
     void'($value$plusargs("EDGES=%d", edge_mode));
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 80;
+    sink.ready_percent   = 80;
     setup(8'hFF, edge_mode, 1500, 1000);
     hits(8'hFF, frame_start(1) + 50, frame_start(5), 2.0);
     start_triggers(random_times(frame_start(1) + 1600, frame_start(5), 50, 600));
@@ -667,7 +667,7 @@ module tb_tdc_trig;
   task automatic test_limits();
     logic [31:0] value;
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
+    sink.ready_percent   = 90;
     setup(8'hFF, 1, 0, 0);
     write_reg(TRIG_LAT, 32'hFFFF_FFFF);
     write_reg(TRIG_WIN, 32'hFFFF_FFFF);
@@ -690,7 +690,7 @@ module tb_tdc_trig;
   task automatic test_frame_cross();
     cycle_list_t cycles;
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 85;
+    sink.ready_percent   = 85;
     setup(8'hFF, 1, 300, 800);
     hits(8'hFF, frame_start(1) + 50, frame_start(6), 2.0);
     for (longint frame = 2; frame <= 5; frame++) begin
@@ -917,7 +917,7 @@ module tb_tdc_trig;
     logic [31:0] value;
     longint recovered = frame_start(7) + 5750 + 575 + 3000;
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
+    sink.ready_percent   = 90;
     write_reg(IRQ_ENABLE, 32'(1 << IRQ_HIT_LOST));
     setup(8'hFF, 0, 5750, 575);
     hits(8'hFF, frame_start(1) + 50, frame_start(7), 8.0);
