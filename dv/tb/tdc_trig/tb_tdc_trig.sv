@@ -16,6 +16,7 @@ module tb_tdc_trig;
   localparam int READ_SLACK = 600;  // a group may still read a window after its trailer
   localparam int OUTPUT_SLACK = 64;  // words between the merger and the port
   localparam int TRAILER_SLACK = 96;  // cycles from a close to its trailer on a ready stream
+  localparam int IDLE_BEFORE_SKIP = 8;  // idle cycles before the line model is skipped
 
   // REGISTER OFFSETS
   localparam logic [11:0] ID = 12'h000;
@@ -86,6 +87,7 @@ module tb_tdc_trig;
   longint sink_offset;  // sink cycle minus count
   int control_errors;
   bit fast_quiet;  // skip the line model while every line is idle
+  int idle_cycles;  // cycles the line model has been idle
   bit check_close;  // the stream is always ready, so events must close within their bound
   int first_epoch;
   longint triggers_fired;  // pulses since the last reset
@@ -110,11 +112,13 @@ module tb_tdc_trig;
   // Every falling edge: record the line controls of this cycle, sample its
   // snapshot, put the snapshot of three cycles back on the port and feed the
   // reference model with the edges shown first. An idle line shows zeros, so
-  // long quiet stretches skip the model.
+  // long quiet stretches skip the model, but only once the snapshots still
+  // on their way to the port are quiet too.
   always @(negedge clk) begin
     if (line != null && rst_n) begin
       automatic tw_cfg cfg = model.cfg_at(count);
-      if (fast_quiet && line_idle()) begin
+      idle_cycles = line_idle() ? idle_cycles + 1 : 0;
+      if (fast_quiet && idle_cycles > IDLE_BEFORE_SKIP) begin
         tdl_snapshot = '0;
         tdl_activity = '0;
       end else begin
