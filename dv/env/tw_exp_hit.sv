@@ -16,6 +16,28 @@ class tw_exp_hit;
   bit matched;
   string note;  // perturbations of the delay line
 
+  // CONVERSION
+  // The model emits every hit with its raw code. A calibrated expectation is
+  // filled in before the check, once the table history is known.
+  real tau_ps;  // true edge time after the start of its cycle
+  real trail_tau_ps;  // the same for the trailing edge of a TOT hit
+  bit raw_kept;  // raw fields below hold the emitted values
+  int raw_fine;
+  int raw_fine_tol;
+  int raw_width;
+  int raw_width_tol;
+  bit has_alt;  // a second conversion is also correct (lookup near a swap)
+  bit alt_raw;
+  int alt_fine;
+  int alt_fine_tol;
+  int alt_width;
+  int alt_width_tol;
+  bit used_alt;  // matched by the second conversion
+  int table_epoch;  // table history entry of the first conversion
+  int alt_epoch;
+  bit width_linear;  // width compared within width_tol as one number
+  logic [63:0] got_word;  // the word that matched
+
   function longint frame();
     return cycle / 4096;
   endfunction

@@ -7,6 +7,7 @@ package tw_model_pkg;
   `include "tw_tdl_model.sv"
   `include "tw_cfg.sv"
   `include "tw_exp_hit.sv"
+  `include "tw_cal_model.sv"
   `include "tw_ref_model.sv"
   `include "tw_scoreboard.sv"
   `include "tw_hit_gen.sv"

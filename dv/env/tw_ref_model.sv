@@ -20,6 +20,7 @@ class tw_ref_model;
   int enc_err_count;  // expected ENC_ERR counter of the epoch
   int edges_seen;
   int edges_suppressed;
+  tw_cal_model cal;  // set by calibration tests, every hit RAW without it
 
   // PER CHANNEL
   int p0_count[];
@@ -184,6 +185,7 @@ class tw_ref_model;
     hit.epoch = epoch;
     hit.raw   = 1'b1;  // no table is valid before the code-density engine swaps one in
     hits.push_back(hit);
+    if (cal != null) cal.on_hit(hit, cfg_at(hit.cycle).cal_mode == 2);
   endfunction
 
   local function void close_overflow(int channel);
@@ -219,6 +221,7 @@ class tw_ref_model;
     hit = new();
     hit.channel = channel;
     hit.note = edge_item.note;
+    hit.tau_ps = edge_item.tau_ps;
     if (edge_item.late && p0_measured[channel]) begin
       hit.cycle = edge_item.cycle;
       hit.fine = code - edge_item.p0_estimate;
@@ -259,6 +262,7 @@ class tw_ref_model;
             tw_exp_hit pulse = tot_lead[channel];
             pulse.width = int'(cycles) * 4096 + hit.fine;
             pulse.width_tol = hit.fine_tol;
+            pulse.trail_tau_ps = hit.tau_ps;
             emit(pulse);
             tot_open[channel] = 1'b0;
           end
@@ -283,6 +287,12 @@ class tw_ref_model;
         tot_dropping[channel] = 1'b1;
       end
     end
+  endfunction
+
+  // Expected conversion of a hit once the table history is known
+  function void resolve_conversion(tw_exp_hit hit);
+    if (cal == null) return;
+    cal.resolve(hit, cfg_at(hit.cycle).cal_mode == 2);
   endfunction
 
   function void set_p0_measured(int channel);

@@ -37,20 +37,37 @@ class tw_scoreboard;
   endfunction
 
   local function bit fits(tw_exp_hit hit, logic [63:0] word);
-    int fine = int'(word[35:24]);
-    int width = int'(word[23:0]);
     if (hit.matched) return 1'b0;
     if (int'(word[61:56]) != hit.channel || int'(word[55:54]) != hit.edge_type) return 1'b0;
-    if (word[53] != hit.raw || word[52] != hit.enc_err || word[51] != hit.tot_ovf) return 1'b0;
+    if (word[52] != hit.enc_err || word[51] != hit.tot_ovf) return 1'b0;
     if (int'(word[47:36]) != hit.coarse()) return 1'b0;
-    if (fine < hit.fine - hit.fine_tol || fine > hit.fine + hit.fine_tol) return 1'b0;
-    if (hit.width_tol == 0 || hit.tot_ovf) return width == hit.width;
-    return width[23:12] == hit.width[23:12] && width[11:0] >= hit.width[11:0] - hit.width_tol &&
-        width[11:0] <= hit.width[11:0] + hit.width_tol;
+    if (fits_conversion(hit, word, hit.raw, hit.fine, hit.fine_tol, hit.width, hit.width_tol)) begin
+      hit.used_alt = 1'b0;
+      return 1'b1;
+    end
+    if (hit.has_alt && fits_conversion(
+            hit, word, hit.alt_raw, hit.alt_fine, hit.alt_fine_tol, hit.alt_width, hit.alt_width_tol
+        )) begin
+      hit.used_alt = 1'b1;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  local function bit fits_conversion(tw_exp_hit hit, logic [63:0] word, bit raw, int fine_value,
+                                     int fine_tol, int width_value, int width_tol);
+    int fine = int'(word[35:24]);
+    int width = int'(word[23:0]);
+    if (word[53] != raw) return 1'b0;
+    if (fine < fine_value - fine_tol || fine > fine_value + fine_tol) return 1'b0;
+    if (hit.tot_ovf || (width_tol == 0 && !(!raw && hit.width_linear))) return width == width_value;
+    if (!raw && hit.width_linear) return width >= width_value - width_tol && width <= width_value + width_tol;
+    return width[23:12] == width_value[23:12] && width[11:0] >= width_value[11:0] - width_tol &&
+        width[11:0] <= width_value[11:0] + width_tol;
   endfunction
 
   local function int distance(tw_exp_hit hit, logic [63:0] word);
-    int difference = int'(word[35:24]) - hit.fine;
+    int difference = int'(word[35:24]) - (hit.used_alt ? hit.alt_fine : hit.fine);
     return difference < 0 ? -difference : difference;
   endfunction
 
@@ -78,6 +95,7 @@ class tw_scoreboard;
       tw_exp_hit hit = model.hits[i];
       if (hit.epoch < first_epoch || hit.epoch > last_epoch) continue;
       hit.matched = 1'b0;
+      model.resolve_conversion(hit);
       by_frame[key(hit.epoch, hit.frame(), hit.channel)].push_back(hit);
     end
 
@@ -113,7 +131,9 @@ class tw_scoreboard;
                  ));
           continue;
         end
+        void'(fits(best, word));  // settles which conversion it used
         best.matched = 1'b1;
+        best.got_word = word;
         matched++;
         if (!best.late) begin
           if (last_coarse.exists(order_key) && int'(word[47:36]) < last_coarse[order_key]) begin
