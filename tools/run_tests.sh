@@ -3,6 +3,8 @@
 # Usage: tools/run_tests.sh BUILD_DIR TB_NAME...
 # Each dv/tb/NAME holds files.f and runs.txt ("RUN_NAME SEED +plusargs" a line).
 # A run passes when the simulator exits 0 and the log holds "TB PASS".
+# A run that prints "PYCHECK" has written +OUT_FILE for dv/tb/NAME/check.py,
+# which must then exist, exit 0 and print "TB PASS" as well.
 set -u
 build=$1
 shift
@@ -21,16 +23,29 @@ run_one() {
   local sim=$1 tb=$2 run=$3 seed=$4
   shift 4
   local log=$build/logs/$tb.$run.$sim.log rc
+  local out=$build/logs/$tb.$run.$sim.out
+  rm -f "$out"
   if [ "$sim" = poppy ]; then
-    timeout 1500 poppy sim -Irtl -f dv/tb/"$tb"/files.f --top tb_"$tb" --seed "$seed" "$@" >"$log" 2>&1
+    timeout 1500 poppy sim -Irtl -f dv/tb/"$tb"/files.f --top tb_"$tb" --seed "$seed" "$@" \
+      +OUT_FILE="$out" >"$log" 2>&1
     rc=$?
   else
     if [ ! -x "$build/verilator/$tb/sim" ]; then
       echo "FAIL $tb.$run.$sim (no build, see $build/logs/$tb.verilator.build.log)"
       return 1
     fi
-    timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+    timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" \
+      +OUT_FILE="$out" >"$log" 2>&1
     rc=$?
+  fi
+  if [ $rc -eq 0 ] && grep -q "^PYCHECK" "$log"; then
+    if [ -f dv/tb/"$tb"/check.py ] && python3 dv/tb/"$tb"/check.py "$out" >"$log.check" 2>&1 &&
+      grep -q "TB PASS" "$log.check"; then
+      :
+    else
+      rc=1
+    fi
+    cat "$log.check" >>"$log" 2>/dev/null
   fi
   if [ $rc -eq 0 ] && grep -q "TB PASS" "$log"; then
     echo "PASS $tb.$run.$sim"
