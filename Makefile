@@ -16,3 +16,9 @@ test-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# Time-difference resolution target, outside CI: tables built by the engine
+# at 2^25 codes per channel, about 2^27 cycles in an optimized Verilator build.
+.PHONY: resolution
+resolution:
+	dv/scripts/resolution.sh $(BUILD)/resolution
