@@ -304,10 +304,12 @@ module tb_resolution;
         last_channel = int'(value[5:0]);
         $display("RESOLUTION cycle %0d: channel %0d table swapped, now collecting channel %0d",
                  count, 1 - last_channel, last_channel);
+        $fflush();
       end
       if (int'(value[9:8]) == STATE_COLLECT) cal_channel = int'(value[5:0]);
       if (count % (1 << 22) < 4200) begin
         $display("RESOLUTION cycle %0d: CAL_STAT %08h, %0d hits out", count, value, hits_seen);
+        $fflush();
       end
       if (value[31:16] != 0) $fatal(1, "calibration abandoned (CAL_STAT %08h)", value);
     end
@@ -345,6 +347,7 @@ module tb_resolution;
         $fwrite(file, "%.6f %0d %.6f %.6f\n", delta_ps[step], found, mean, spread);
         $display("RESOLUTION step %0d delta %.1f ps: pairs %0d mean error %.3f LSB rms %.3f LSB",
                  step, delta_ps[step], found, mean, spread);
+        $fflush();
       end else begin
         $fwrite(file, "%.6f %0d nan nan\n", delta_ps[step], found);
       end

@@ -91,6 +91,14 @@ module tb_tdc_cal;
   longint swap_cycles[$];
   bit poll_status;
 
+  // TARGET RUNS
+  longint accuracy_from = -1;
+  int accuracy_channel;
+  int accuracy_log2;
+  longint drift_start = -1;
+  longint drift_done;
+  int drift_log2;
+
   function void fail(string text);
     errors++;
     $error("TB %s", text);
@@ -244,20 +252,45 @@ module tb_tdc_cal;
   endtask
 
   // STIMULUS
+  // The line model looks at every edge it holds in every cycle, so long
+  // runs of pulses are handed to it in chunks a little ahead of time.
+  localparam int CHUNK_CYCLES = 256;
+  localparam int CHUNK_LEAD = 200;  // cycles ahead of the count
+  int refused;  // pulses the generator did not place
+
   // Pulses whose two edges land at random phases; each gives two codes in
   // LEAD_TRAIL mode and one TOT hit with two codes in TOT mode.
-  function automatic int code_pulses(int channel, longint first_cycle, int pulses, int spacing,
-                                     real width_periods);
-    int placed = 0;
-    for (int pulse = 0; pulse < pulses; pulse++) begin
-      real phase = PERIOD_PS * real'($urandom_range(9999)) / 10000.0;
-      real rise = gen.guard(gen.cycle_start(first_cycle + spacing * pulse) + phase);
-      real fall = gen.guard(rise + PERIOD_PS * (width_periods + 0.5 * real'($urandom_range(999)) /
-                                                1000.0));
-      placed += gen.pulse(channel, rise, fall);
-    end
-    return placed;
-  endfunction
+  task automatic code_pulses(int channel, longint first_cycle, int pulses, int spacing,
+                             real width_periods);
+    fork
+      begin
+        for (int pulse = 0; pulse < pulses; pulse++) begin
+          longint cycle = first_cycle + spacing * pulse;
+          real phase = PERIOD_PS * real'($urandom_range(9999)) / 10000.0;
+          real rise;
+          real fall;
+          wait_count(cycle - CHUNK_LEAD);
+          rise = gen.guard(gen.cycle_start(cycle) + phase);
+          fall = gen.guard(rise + PERIOD_PS * (width_periods + 0.5 * real'($urandom_range(999)) /
+                                               1000.0));
+          if (!gen.pulse(channel, rise, fall)) refused++;
+        end
+      end
+    join_none
+  endtask
+
+  // Poisson pulses over a range of cycles, chunk by chunk
+  task automatic poisson_feed(int channel, longint first_cycle, longint last_cycle, real rate_mhz,
+                              real min_width_ps, real max_width_ps);
+    fork
+      for (longint cycle = first_cycle; cycle < last_cycle; cycle += CHUNK_CYCLES) begin
+        longint chunk_end = cycle + CHUNK_CYCLES;
+        if (chunk_end > last_cycle) chunk_end = last_cycle;
+        wait_count(cycle - CHUNK_LEAD);
+        void'(gen.poisson(channel, cycle, chunk_end, rate_mhz, min_width_ps, max_width_ps));
+      end
+    join_none
+  endtask
 
   // Pulses with both edges at given codes, so that a whole table is read
   task automatic sweep_codes(int channel, longint first_cycle, int first_code, int last_code,
@@ -299,7 +332,7 @@ module tb_tdc_cal;
     wait_collect(channel, 8 * FRAME);
     cal.start_collection(channel, hits_log2, count);
     start = count + 20;
-    if (code_pulses(channel, start, pulses, 3, 1.0) != pulses) fail("pulses refused");
+    code_pulses(channel, start, pulses, 3, 1.0);
     slot_end = start + 3 * pulses + 4;
     others[channel] = 1'b0;
     if (sweep) begin
@@ -342,6 +375,8 @@ module tb_tdc_cal;
           swaps_seen, cal.tables_built, cal.order_checked, cal.table_pairs_checked, stat_abandons);
     end
     if (accuracy_from >= 0) write_accuracy();
+    if (drift_start >= 0) drift_analysis();
+    if (refused != 0) fail($sformatf("%0d calibration pulses refused by the generator", refused));
     if (board.matched == 0) fail("no hit was checked");
     if (checks == 0) fail("no calibration check ran");
     errors += board.errors + stream.errors + sink.errors + cal.errors;
@@ -353,9 +388,6 @@ module tb_tdc_cal;
   // ACCURACY RESULTS
   // The model's bins and the table as read back through hits, for the
   // prediction that check.py makes
-  longint accuracy_from = -1;
-  int accuracy_channel;
-  int accuracy_log2;
 
   task automatic write_accuracy();
     string path;
@@ -444,8 +476,7 @@ module tb_tdc_cal;
       exact_slot(channels[i], hits_log2, others, sweep, slot_end);
       if (burst_pulses > 0) begin
         // The channel keeps pulsing through its build and swap
-        if (code_pulses(channels[i], slot_end - 2, burst_pulses, 3, 1.0) != burst_pulses)
-          fail("burst pulses refused");
+        code_pulses(channels[i], slot_end - 2, burst_pulses, 3, 1.0);
       end
       wait_count(slot_end);
       wait_swaps(swaps_before + 1, 2000);
@@ -519,7 +550,7 @@ module tb_tdc_cal;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0}, 8'h0F, 12, 1'b0, 0);
     wait_collect(1, 2000);
-    void'(code_pulses(1, count + 20, 1 << 10, 3, 1.0));
+    code_pulses(1, count + 20, 1 << 10, 3, 1.0);
     wait_count(count + 3 * (1 << 10) + 100);
     boundary = (count / FRAME + 1) * FRAME;
     configure(8'h0D, 1, 1'b0);
@@ -561,7 +592,7 @@ module tb_tdc_cal;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0}, 8'h0F, 12, 1'b0, 0);
     wait_collect(1, 2000);
-    void'(code_pulses(1, count + 20, 1 << 10, 3, 1.0));
+    code_pulses(1, count + 20, 1 << 10, 3, 1.0);
     side_traffic(8'h0D, count + 20, count + 2000, 10);
     wait_count(count + 1500);
 
@@ -640,7 +671,7 @@ module tb_tdc_cal;
     poll_status = 1'b1;
     start_calibration(8'h0F, 1, 1'b0, 12);
     for (int channel = 0; channel < 4; channel++) begin
-      void'(gen.poisson(channel, frame_start(2), frame_start(12), 150.0, 600.0, 3000.0));
+      poisson_feed(channel, frame_start(2), frame_start(12), 150.0, 600.0, 3000.0);
     end
     for (longint frame = 3; frame < 11; frame++) begin
       logic [7:0] channels = 8'($urandom_range(15)) | 8'h01;
@@ -656,35 +687,97 @@ module tb_tdc_cal;
 
   // Bins drift with temperature; CONTINUOUS refresh brings each channel's
   // calibrated error back within bound after its new table
+
+  // RMS of fine minus the true edge time, in LSB, over calibrated hits of
+  // a channel in a range of cycles
+  function automatic real fine_error_rms(int channel, longint first_cycle, longint last_cycle,
+                                         output int hits);
+    real sum = 0.0;
+    hits = 0;
+    foreach (model.hits[i]) begin
+      tw_exp_hit hit = model.hits[i];
+      real error_lsb;
+      if (hit.channel != channel || !hit.matched || hit.got_word[53]) continue;
+      if (hit.cycle < first_cycle || hit.cycle > last_cycle || hit.edge_type == 2) continue;
+      error_lsb = real'(hit.got_word[35:24]) - hit.tau_ps * 4096.0 / PERIOD_PS;
+      sum += error_lsb * error_lsb;
+      hits++;
+    end
+    return hits > 0 ? $sqrt(sum / real'(hits)) : 0.0;
+  endfunction
+
+  // Error a fresh table should show: code density and quantization over
+  // the line's bins at the temperature of the run
+  function automatic real predicted_error(int channel, int hits_log2);
+    real variance = 0.0;
+    real low = 0.0;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      real high = line.cumulative[channel][tap];
+      real width;
+      real middle;
+      if (low >= PERIOD_PS) break;
+      if (high > PERIOD_PS) high = PERIOD_PS;
+      width = high - low;
+      middle = (low + high) / 2.0 / PERIOD_PS;
+      variance += (width / PERIOD_PS) * (middle * (1.0 - middle) * 4096.0 * 4096.0 /
+                                         real'(1 << hits_log2) + (width * width / 12.0) *
+                                         (4096.0 / PERIOD_PS) ** 2);
+      low = high;
+    end
+    return $sqrt(variance);
+  endfunction
+
+  task automatic drift_analysis();
+    for (int channel = 0; channel < 2; channel++) begin
+      longint refreshed = -1;
+      int hits[3];
+      real rms[3];
+      real bound = 3.0 * predicted_error(channel, drift_log2);
+      for (int i = 0; i < cal.tables[channel].size(); i++) begin
+        if (cal.tables[channel][i].swap_first > drift_done && refreshed < 0) begin
+          refreshed = cal.tables[channel][i].swap_last;
+        end
+      end
+      if (refreshed < 0) begin
+        fail($sformatf("channel %0d: no table after the drift", channel));
+        continue;
+      end
+      rms[0] = fine_error_rms(channel, cal.tables[channel][1].swap_last + 200, drift_start, hits[0]);
+      rms[1] = fine_error_rms(channel, drift_done + 200, refreshed - 200, hits[1]);
+      rms[2] = fine_error_rms(channel, refreshed + 200, count, hits[2]);
+      $display(
+          "RESULT drift ch %0d: error %.1f LSB before the drift (%0d hits), %.1f after it (%0d), %.1f after the refresh (%0d), bound %.1f",
+          channel, rms[0], hits[0], rms[1], hits[1], rms[2], hits[2], bound);
+      checks++;
+      foreach (hits[i]) begin
+        if (hits[i] < 50) fail($sformatf("channel %0d: only %0d hits in drift window %0d", channel, hits[i], i));
+      end
+      if (rms[0] > bound) fail($sformatf("channel %0d: error %.1f LSB before the drift", channel, rms[0]));
+      if (rms[1] <= bound) fail($sformatf("channel %0d: the drift did not show (%.1f LSB)", channel, rms[1]));
+      if (rms[2] > bound) fail($sformatf("channel %0d: error %.1f LSB after the refresh", channel, rms[2]));
+    end
+  endtask
+
   task automatic test_drift();
-    localparam int HITS_LOG2 = 13;
-    localparam real BOUND_LSB = 45.0;
-    longint drift_done;
-    real sum_before[2];
-    int n_before[2];
-    real sum_after[2];
-    int n_after[2];
-    longint refreshed[2];
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
+    sink.ready_percent = 95;
     cal.loose_fine_check = 1'b0;
     poll_status = 1'b1;
-    start_calibration(8'h03, 1, 1'b0, HITS_LOG2);
+    drift_log2 = 14;
+    start_calibration(8'h03, 1, 1'b0, drift_log2);
     for (int channel = 0; channel < 2; channel++) begin
-      void'(gen.poisson(channel, frame_start(2), frame_start(24), 200.0, 600.0, 2500.0));
+      poisson_feed(channel, frame_start(2), frame_start(48), 120.0, 600.0, 2500.0);
     end
-    wait_swaps(2, 12 * FRAME);
-    for (int step = 1; step <= 12; step++) begin
-      wait_count(count + 256);
-      line.set_temperature(1.0 + 0.0025 * real'(step));
+    wait_swaps(2, 24 * FRAME);
+    drift_start = count;
+    for (int step = 1; step <= 4; step++) begin
+      wait_count(count + 64);
+      line.set_temperature(1.0 + 0.0075 * real'(step));
     end
     drift_done = count;
-    refreshed = '{-1, -1};
-    wait_swaps(4, 12 * FRAME);
-    for (int channel = 0; channel < 2; channel++) begin
-      refreshed[channel] = cal.current(channel).swap_last;
-    end
-    wait_count(count + 3000);
+    wait_swaps(4, 24 * FRAME);
+    wait_count(count + 4000);
+    gen.restart();
     finish(count / FRAME + 2, model.epoch);
   endtask
 
