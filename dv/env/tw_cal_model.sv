@@ -338,6 +338,14 @@ class tw_cal_model;
   endfunction
 
   // CHECKS AFTER MATCHING
+  // Two unpredicted tables both accept any fine near the true time, so a
+  // hit that could use either tells nothing about which one it used.
+  function bit distinguishable(tw_exp_hit hit);
+    tw_cal_table first = tables[hit.channel][hit.table_epoch];
+    tw_cal_table second = tables[hit.channel][hit.alt_epoch];
+    return (!first.valid || first.known) && (!second.valid || second.known);
+  endfunction
+
   // Hits of one channel reach the lookup in time order, so once one of them
   // used the newer table no later one may use the older.
   function void check_order(tw_exp_hit hits[$], int epoch);
@@ -345,7 +353,7 @@ class tw_cal_model;
       tw_exp_hit near[$];
       foreach (hits[i]) begin
         if (hits[i].epoch == epoch && hits[i].channel == channel && hits[i].matched &&
-            hits[i].has_alt) begin
+            hits[i].has_alt && distinguishable(hits[i])) begin
           near.push_back(hits[i]);
         end
       end
@@ -379,6 +387,7 @@ class tw_cal_model;
           int used;
           if (hit.epoch != epoch || hit.channel != channel || !hit.matched) continue;
           if (hit.raw_fine_tol != 0 || hit.got_word[53]) continue;
+          if (hit.has_alt && !distinguishable(hit)) continue;
           used = hit.used_alt ? hit.alt_epoch : hit.table_epoch;
           if (used != index) continue;
           if (fine_of.exists(hit.raw_fine)) begin

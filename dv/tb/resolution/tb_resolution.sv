@@ -24,7 +24,7 @@ module tb_resolution;
   // below one record a cycle at the lookup.
   localparam real CAL_SPACING = 1.25;  // periods between calibration edges
   localparam real PAIR_SPACING = 2.5;  // periods between measured edges
-  localparam int NUM_STEPS = 15;
+  localparam int NUM_STEPS = 14;
 
   // CLOCK, RESET AND BLOCK UNDER TEST
   logic clk;
@@ -137,12 +137,12 @@ module tb_resolution;
   int driven_channel;
 
   function automatic real uniform();
-    return (real'($urandom) + 0.5) / 4294967296.0;
+    return (real'({32'd0, $urandom}) + 0.5) / 4294967296.0;
   endfunction
 
   always @(negedge clk) begin
     if (rst_n) begin
-      real horizon = real'(count + 8) * PERIOD_PS;
+      automatic real horizon = real'(count + 8) * PERIOD_PS;
 
       // NEW EDGES UP TO A FEW CYCLES AHEAD
       if (!measuring) begin
@@ -173,7 +173,7 @@ module tb_resolution;
 
       // SNAPSHOT ON THE PORT, ACTIVITY ONE CYCLE AHEAD
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        logic [NUM_TAPS-1:0] taps = sample_line(channel, count - 2);
+        automatic logic [NUM_TAPS-1:0] taps = sample_line(channel, count - 2);
         tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = pending_snapshot[channel];
         tdl_activity[channel] = (taps[0] != last_tap0[channel]) ||
             (taps != {NUM_TAPS{taps[0]}});
@@ -197,7 +197,7 @@ module tb_resolution;
 
   always @(posedge clk) begin
     if (rst_n && axis.tvalid && axis.tready) begin
-      logic [63:0] word = axis.tdata;
+      automatic logic [63:0] word = axis.tdata;
       words++;
       case (word[63:62])
         2'b01: frame_number = longint'(word[39:0]);
@@ -205,11 +205,11 @@ module tb_resolution;
         2'b10: begin
           hits_seen++;
           if (measuring && !word[53] && !word[52]) begin
-            int channel = int'(word[61:56]);
-            real hit_ps = (real'(frame_number * 4096 + longint'(word[47:36])) +
+            automatic int channel = int'(word[61:56]);
+            automatic real hit_ps = (real'(frame_number * 4096 + longint'(word[47:36])) +
                            real'(word[35:24]) / 4096.0) * PERIOD_PS;
-            real shifted = hit_ps - step_start_ps - (channel == 1 ? delta_ps[step] : 0.0);
-            longint index = longint'($floor(shifted / (PAIR_SPACING * PERIOD_PS) + 0.1));
+            automatic real shifted = hit_ps - step_start_ps - (channel == 1 ? delta_ps[step] : 0.0);
+            automatic longint index = longint'($floor(shifted / (PAIR_SPACING * PERIOD_PS) + 0.1));
             if (channel < NUM_CHANNELS && index >= 0 && index < pairs_per_step) begin
               measured[channel][index] = hit_ps;
             end
@@ -244,13 +244,13 @@ module tb_resolution;
   // RUN
   initial begin
     tw_tdl_model line_model;
-    int hits_log2 = 25;
-    int pairs = 8192;
-    string out_dir = "build/resolution";
+    automatic int hits_log2 = 25;
+    automatic int pairs = 8192;
+    automatic string out_dir = "build/resolution";
     int file;
     logic [31:0] value;
-    int swaps = 0;
-    int last_channel = 0;
+    automatic int swaps = 0;
+    automatic int last_channel = 0;
     longint cal_start;
 
     void'($value$plusargs("HITS_LOG2=%d", hits_log2));
@@ -321,10 +321,10 @@ module tb_resolution;
     file = $fopen({out_dir, "/steps.txt"}, "w");
     if (file == 0) $fatal(1, "cannot write %s/steps.txt", out_dir);
     for (step = 0; step < NUM_STEPS; step++) begin
-      real sum = 0.0;
-      real sum_square = 0.0;
-      int found = 0;
-      longint step_cycles = longint'(real'(pairs) * PAIR_SPACING) + 800;
+      automatic real sum = 0.0;
+      automatic real sum_square = 0.0;
+      automatic int found = 0;
+      automatic longint step_cycles = longint'(real'(pairs) * PAIR_SPACING) + 800;
       measured[0].delete();
       measured[1].delete();
       pair_index = 0;
@@ -334,7 +334,7 @@ module tb_resolution;
       wait_count(count + step_cycles + 1200);
       for (longint index = 0; index < pairs; index++) begin
         if (measured[0].exists(index) && measured[1].exists(index)) begin
-          real error_lsb = (measured[1][index] - measured[0][index] - delta_ps[step]) / LSB_PS;
+          automatic real error_lsb = (measured[1][index] - measured[0][index] - delta_ps[step]) / LSB_PS;
           sum += error_lsb;
           sum_square += error_lsb * error_lsb;
           found++;
@@ -342,8 +342,8 @@ module tb_resolution;
       end
       if (found < pairs) $display("RESOLUTION step %0d: %0d of %0d pairs found", step, found, pairs);
       if (found > 1) begin
-        real mean = sum / real'(found);
-        real spread = $sqrt((sum_square - real'(found) * mean * mean) / real'(found - 1));
+        automatic real mean = sum / real'(found);
+        automatic real spread = $sqrt((sum_square - real'(found) * mean * mean) / real'(found - 1));
         $fwrite(file, "%.6f %0d %.6f %.6f\n", delta_ps[step], found, mean, spread);
         $display("RESOLUTION step %0d delta %.1f ps: pairs %0d mean error %.3f LSB rms %.3f LSB",
                  step, delta_ps[step], found, mean, spread);

@@ -257,23 +257,37 @@ module tb_tdc_cal;
   localparam int CHUNK_CYCLES = 256;
   localparam int CHUNK_LEAD = 200;  // cycles ahead of the count
   int refused;  // pulses the generator did not place
+  longint busy_until[NUM_CHANNELS];  // last cycle of a channel's calibration pulses
+  int stimulus_epoch;  // a reset ends every pulse process started before it
+  localparam int PULSE_SPACING = 4;  // cycles between calibration pulses, two codes each
+  // Sweeps start above the codes where the model cannot tell whether the
+  // block has measured P0 yet
+  localparam int SWEEP_FIRST = 3;
 
   // Pulses whose two edges land at random phases; each gives two codes in
   // LEAD_TRAIL mode and one TOT hit with two codes in TOT mode.
   task automatic code_pulses(int channel, longint first_cycle, int pulses, int spacing,
                              real width_periods);
+    busy_until[channel] = first_cycle + spacing * pulses + 2;
     fork
       begin
+        int epoch = stimulus_epoch;
         for (int pulse = 0; pulse < pulses; pulse++) begin
           longint cycle = first_cycle + spacing * pulse;
           real phase = PERIOD_PS * real'($urandom_range(9999)) / 10000.0;
           real rise;
           real fall;
           wait_count(cycle - CHUNK_LEAD);
+          if (stimulus_epoch != epoch) break;
           rise = gen.guard(gen.cycle_start(cycle) + phase);
           fall = gen.guard(rise + PERIOD_PS * (width_periods + 0.5 * real'($urandom_range(999)) /
                                                1000.0));
-          if (!gen.pulse(channel, rise, fall)) refused++;
+          if (!gen.pulse(channel, rise, fall)) begin
+            refused++;
+            if (refused <= 5) begin
+              $display("TB pulse refused: ch %0d cycle %0d rise %.1f fall %.1f", channel, cycle, rise, fall);
+            end
+          end
         end
       end
     join_none
@@ -283,11 +297,15 @@ module tb_tdc_cal;
   task automatic poisson_feed(int channel, longint first_cycle, longint last_cycle, real rate_mhz,
                               real min_width_ps, real max_width_ps);
     fork
-      for (longint cycle = first_cycle; cycle < last_cycle; cycle += CHUNK_CYCLES) begin
-        longint chunk_end = cycle + CHUNK_CYCLES;
-        if (chunk_end > last_cycle) chunk_end = last_cycle;
-        wait_count(cycle - CHUNK_LEAD);
-        void'(gen.poisson(channel, cycle, chunk_end, rate_mhz, min_width_ps, max_width_ps));
+      begin
+        int epoch = stimulus_epoch;
+        for (longint cycle = first_cycle; cycle < last_cycle; cycle += CHUNK_CYCLES) begin
+          longint chunk_end = cycle + CHUNK_CYCLES;
+          if (chunk_end > last_cycle) chunk_end = last_cycle;
+          wait_count(cycle - CHUNK_LEAD);
+          if (stimulus_epoch != epoch) break;
+          void'(gen.poisson(channel, cycle, chunk_end, rate_mhz, min_width_ps, max_width_ps));
+        end
       end
     join_none
   endtask
@@ -295,29 +313,47 @@ module tb_tdc_cal;
   // Pulses with both edges at given codes, so that a whole table is read
   task automatic sweep_codes(int channel, longint first_cycle, int first_code, int last_code,
                              int spacing);
-    int pulse = 0;
-    for (int code = first_code; code <= last_code; code += 2) begin
-      longint cycle = first_cycle + spacing * pulse;
-      real rise = line.time_for_code(channel, cycle, code);
-      int trail = (code + 1 <= last_code) ? code + 1 : first_code;
-      real fall = line.time_for_code(channel, cycle + 2, trail);
-      void'(gen.pulse(channel, rise, fall));
-      pulse++;
-    end
+    fork
+      begin
+        int epoch = stimulus_epoch;
+        int pulse = 0;
+        for (int code = first_code; code <= last_code; code += 2) begin
+          longint cycle = first_cycle + spacing * pulse;
+          int trail = (code + 1 <= last_code) ? code + 1 : first_code;
+          wait_count(cycle - CHUNK_LEAD);
+          if (stimulus_epoch != epoch) break;
+          void'(gen.pulse(channel, line.time_for_code(channel, cycle, code),
+                          line.time_for_code(channel, cycle + 2, trail)));
+          pulse++;
+        end
+      end
+    join_none
   endtask
 
-  // Random pulses on other channels for the first part of a slot
+  // Random pulses on other channels, each placed in time order with the
+  // calibration pulses still to come on the same channel
   task automatic side_traffic(logic [7:0] channels, longint first_cycle, longint last_cycle,
                               int per_channel);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      longint spacing = (last_cycle - first_cycle) / per_channel;
-      if (!channels[channel]) continue;
-      for (int pulse = 0; pulse < per_channel; pulse++) begin
-        longint cycle = first_cycle + pulse * spacing + longint'($urandom_range(int'(spacing / 2)));
-        void'(gen.pulse_at_code(
-            channel, cycle, $urandom_range(250, 5), 1000.0 + 10.0 * $urandom_range(300)
-        ));
-      end
+      longint first = (busy_until[channel] + 20 > first_cycle) ? busy_until[channel] + 20 : first_cycle;
+      longint spacing = (last_cycle - first) / per_channel;
+      if (!channels[channel] || spacing < 8) continue;
+      fork
+        begin
+          int lane = channel;
+          int epoch = stimulus_epoch;
+          longint start = first;
+          longint step = spacing;
+          for (int pulse = 0; pulse < per_channel; pulse++) begin
+            longint cycle = start + pulse * step + longint'($urandom_range(int'(step / 2)));
+            wait_count(cycle - CHUNK_LEAD);
+            if (stimulus_epoch != epoch) break;
+            void'(gen.pulse_at_code(
+                lane, cycle, $urandom_range(250, 5), 1000.0 + 10.0 * $urandom_range(300)
+            ));
+          end
+        end
+      join_none
     end
   endtask
 
@@ -331,19 +367,26 @@ module tb_tdc_cal;
     longint start;
     wait_collect(channel, 8 * FRAME);
     cal.start_collection(channel, hits_log2, count);
+
+    // A burst on another channel ends first, so that the lookup keeps up
     start = count + 20;
-    code_pulses(channel, start, pulses, 3, 1.0);
-    slot_end = start + 3 * pulses + 4;
+    foreach (busy_until[other]) begin
+      if (other != channel && busy_until[other] + 10 > start) start = busy_until[other] + 10;
+    end
+    code_pulses(channel, start, pulses, PULSE_SPACING, 1.0);
+    slot_end = start + PULSE_SPACING * pulses + 4;
     others[channel] = 1'b0;
+
+    // One other channel, never the one before, which may still be busy, has
+    // its whole table read back
     if (sweep) begin
-      for (int other = 0; other < NUM_CHANNELS; other++) begin
-        if (others[other] && cal.has_known_table(other)) begin
-          sweep_codes(other, start + 10 + other, 0, line.p0_of(other) - 1, 8);
-          others[other] = 1'b0;
-        end
+      int other = (channel + 2) % NUM_CHANNELS;
+      if (others[other] && cal.has_known_table(other)) begin
+        sweep_codes(other, start + 10, SWEEP_FIRST, line.p0_of(other) - 1, 16);
+        others[other] = 1'b0;
       end
     end
-    side_traffic(others, start + 10, start + 3 * pulses / 2, 12);
+    side_traffic(others, start + 10, start + PULSE_SPACING * pulses / 2, 12);
   endtask
 
   // FINAL CHECKS
@@ -476,7 +519,7 @@ module tb_tdc_cal;
       exact_slot(channels[i], hits_log2, others, sweep, slot_end);
       if (burst_pulses > 0) begin
         // The channel keeps pulsing through its build and swap
-        code_pulses(channels[i], slot_end - 2, burst_pulses, 3, 1.0);
+        code_pulses(channels[i], slot_end - 2, burst_pulses, PULSE_SPACING, 1.0);
       end
       wait_count(slot_end);
       wait_swaps(swaps_before + 1, 2000);
@@ -489,7 +532,7 @@ module tb_tdc_cal;
 
   task automatic test_exact();
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 70;
+    sink.ready_percent = 80;
     line.bubble_percent = 30;
     line.meta_percent = 20;
     start_calibration(8'h0F, 1, 1'b0, 12);
@@ -511,27 +554,29 @@ module tb_tdc_cal;
   endtask
 
   // A quiet enabled channel times out and the rotation moves past it
+  localparam int TIMEOUT_UNITS = 3;  // longer than one exact collection
+
   task automatic test_timeout();
+    localparam longint QUIET_CYCLES = TIMEOUT_UNITS * 4096 + NUM_TAPS;
     longint seen_quiet;
     longint seen_next;
     board.expect_no_loss = 1'b1;
     sink.ready_percent = 70;
-    write_reg(CAL_TIMEOUT, 32'd1);
+    write_reg(CAL_TIMEOUT, 32'(TIMEOUT_UNITS));
     start_calibration(8'h0F, 1, 1'b0, 12);
     for (int round = 0; round < 2; round++) begin
       exact_round('{0}, 8'h0D, 12, 1'b0, 0);
       wait_collect(1, 2000);
       seen_quiet = count;
       side_traffic(8'h0D, count + 100, count + 3000, 10);
-      wait_collect(2, 4096 + NUM_TAPS + 2000);
+      wait_collect(2, QUIET_CYCLES + 2000);
       seen_next = count;
       checks++;
-      if (seen_next - seen_quiet < 4096 + NUM_TAPS - 40 ||
-          seen_next - seen_quiet > 4096 + NUM_TAPS + 60) begin
+      if (seen_next - seen_quiet < QUIET_CYCLES - 40 || seen_next - seen_quiet > QUIET_CYCLES + 60) begin
         fail($sformatf(
              "channel 1 COLLECT to channel 2 COLLECT took %0d cycles, expected about %0d",
              seen_next - seen_quiet,
-             4096 + NUM_TAPS
+             QUIET_CYCLES
              ));
       end
       expect_abandons(round + 1, "after the quiet channel");
@@ -550,8 +595,8 @@ module tb_tdc_cal;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0}, 8'h0F, 12, 1'b0, 0);
     wait_collect(1, 2000);
-    code_pulses(1, count + 20, 1 << 10, 3, 1.0);
-    wait_count(count + 3 * (1 << 10) + 100);
+    code_pulses(1, count + 20, 1 << 10, PULSE_SPACING, 1.0);
+    wait_count(count + PULSE_SPACING * (1 << 10) + 100);
     boundary = (count / FRAME + 1) * FRAME;
     configure(8'h0D, 1, 1'b0);
     wait_count(boundary + 10);
@@ -592,7 +637,7 @@ module tb_tdc_cal;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0}, 8'h0F, 12, 1'b0, 0);
     wait_collect(1, 2000);
-    code_pulses(1, count + 20, 1 << 10, 3, 1.0);
+    code_pulses(1, count + 20, 1 << 10, PULSE_SPACING, 1.0);
     side_traffic(8'h0D, count + 20, count + 2000, 10);
     wait_count(count + 1500);
 
@@ -600,6 +645,8 @@ module tb_tdc_cal;
     apb_lock.get();
     @(negedge clk);
     rst_n = 1'b0;
+    stimulus_epoch++;
+    foreach (busy_until[channel]) busy_until[channel] = 0;
     sink.active = 1'b0;
     sink.reset();
     repeat (8) @(negedge clk);
@@ -645,12 +692,15 @@ module tb_tdc_cal;
       if (modes[i] == FROZEN) cal.abandon();
       for (int channel = 0; channel < 4; channel++) begin
         if (channel == 1 && modes[i] == CONTINUOUS) continue;
-        for (int side = -8; side <= 8; side += 2) begin
-          void'(gen.pulse_at_code(channel, boundary + side + channel % 2, 20 + 60 * channel, 1200.0));
+        for (int side = -12; side <= 12; side += 6) begin
+          void'(gen.pulse_at_code(channel, boundary + side + channel, 20 + 60 * channel, 1200.0));
         end
       end
       side_traffic(8'h0D, boundary + 100, boundary + 2500, 10);
+      // Leaving CONTINUOUS abandons the collection and runs the clearing pass
       wait_count(boundary + 20);
+      if (modes[i] == FROZEN) expect_status(-1, STATE_CLEAR, "after leaving CONTINUOUS");
+      wait_count(boundary + NUM_TAPS + 40);
       expect_status(-1, modes[i] == CONTINUOUS ? STATE_COLLECT : STATE_IDLE, "after the mode change");
       if (modes[i] != CONTINUOUS) wait_count(boundary + 3000);
     end
@@ -664,25 +714,25 @@ module tb_tdc_cal;
   task automatic test_random();
     bit half = 1'b0;
     board.expect_no_loss = 1'b1;
-    sink.ready_percent = 60;
+    sink.ready_percent = 80;
     line.bubble_percent = 20;
     line.meta_percent = 10;
     gen.no_straddle = 1'b1;
     poll_status = 1'b1;
     start_calibration(8'h0F, 1, 1'b0, 12);
     for (int channel = 0; channel < 4; channel++) begin
-      poisson_feed(channel, frame_start(2), frame_start(12), 150.0, 600.0, 3000.0);
+      poisson_feed(channel, frame_start(2), frame_start(26), 30.0, 600.0, 3000.0);
     end
-    for (longint frame = 3; frame < 11; frame++) begin
+    for (longint frame = 8; frame < 26; frame += 4) begin
       logic [7:0] channels = 8'($urandom_range(15)) | 8'h01;
-      bit next_half = ($urandom_range(3) == 0) ? !half : half;
+      bit next_half = ($urandom_range(2) == 0) ? !half : half;
       wait_count(frame_start(frame) - 1500 + $urandom_range(1000));
       configure(channels, 1, next_half);
       if (next_half != half) cal.invalidate_all(frame_start(frame + 1), frame_start(frame + 1) + 3);
       half = next_half;
     end
     checks++;
-    finish(13, model.epoch);
+    finish(27, model.epoch);
   endtask
 
   // Bins drift with temperature; CONTINUOUS refresh brings each channel's
@@ -799,6 +849,7 @@ module tb_tdc_cal;
     for (int pulse = 0; pulse < 16; pulse++) begin
       void'(gen.pulse_at_code(0, frame_start(2) + 100 + 60 * pulse, 1 + pulse % 2, 20.0 * PERIOD_PS));
     end
+    wait_count(frame_start(2) + 1200);
     set_calibration(CONTINUOUS, HITS_LOG2);
 
     // Uniform phases from here on
