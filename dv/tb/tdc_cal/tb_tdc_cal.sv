@@ -792,7 +792,8 @@ module tb_tdc_cal;
         fail($sformatf("channel %0d: no table after the drift", channel));
         continue;
       end
-      rms[0] = fine_error_rms(channel, cal.tables[channel][1].swap_last + 200, drift_start, hits[0]);
+      rms[0] = fine_error_rms(channel, cal.tables[channel][1].swap_last + 200, drift_start - 200,
+                              hits[0]);
       rms[1] = fine_error_rms(channel, drift_done + 200, refreshed - 200, hits[1]);
       rms[2] = fine_error_rms(channel, refreshed + 200, count, hits[2]);
       $display(
@@ -813,19 +814,20 @@ module tb_tdc_cal;
     sink.ready_percent = 95;
     cal.loose_fine_check = 1'b0;
     poll_status = 1'b1;
-    drift_log2 = 14;
+    drift_log2 = 13;
     start_calibration(8'h03, 1, 1'b0, drift_log2);
     for (int channel = 0; channel < 2; channel++) begin
-      poisson_feed(channel, frame_start(2), frame_start(48), 120.0, 600.0, 2500.0);
+      poisson_feed(channel, frame_start(2), frame_start(40), 90.0, 600.0, 2500.0);
     end
-    wait_swaps(2, 24 * FRAME);
+    wait_swaps(2, 20 * FRAME);
+    wait_count(count + 3000);
     drift_start = count;
     for (int step = 1; step <= 4; step++) begin
       wait_count(count + 64);
-      line.set_temperature(1.0 + 0.0075 * real'(step));
+      line.set_temperature(1.0 + 0.01 * real'(step));
     end
     drift_done = count;
-    wait_swaps(4, 24 * FRAME);
+    wait_swaps(4, 20 * FRAME);
     wait_count(count + 4000);
     gen.restart();
     finish(count / FRAME + 2, model.epoch);
