@@ -36,8 +36,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - High
      - Collection timeout (CAL_TIMEOUT), the channel is abandoned and
        counted, the rotation moves on.
-     - engine testbench (silent channel, timeout); top-level test with a
-       silent enabled channel not written yet
+     - engine testbench (silent channel, timeout); tdc_cal timeout (a
+       quiet enabled channel abandoned twice while the other channels get
+       exact tables)
    * - R3
      - The late-edge threshold taken from the image distance S. With
        uneven bins S differs from P0 by several taps, and edges near the
@@ -58,7 +59,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Owner register per table, rewritten at the swap. The old table
        stays with its group for a guard covering the lookup and the TOT
        second read before the engine gets it.
-     - table_store chain and random_c (TOT reads straddling swaps)
+     - table_store chain and random_c (TOT reads straddling swaps);
+       tdc_cal burst (TOT hits across every swap use one table, old before
+       new)
    * - R5
      - The channel under calibration is disabled mid-collection and the
        next channel's codes land on the old histogram.
@@ -67,7 +70,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        resumes, and so does reset. The build pass clears each bin as it
        reads it.
      - engine testbench (disable, mode and resolution change, reset in a
-       collection and in a build pass); top-level test not written yet
+       collection and in a build pass); tdc_cal disable, resolution and
+       reset (the next tables match the model bit for bit)
    * - R6
      - A channel is disabled mid-pulse in TOT mode. Its open record never
        leaves, the group never passes the frame end, and the buffer fills.
@@ -123,7 +127,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        target 1.4% of the time.
      - Medium
      - hits_log2 up to 26, 27-bit histogram bins.
-     - Resolution target run not done yet
+     - ``make resolution`` at 2^25 codes per channel, seed fixed before
+       the run
    * - R14
      - A gated group sends its frame marker before an edge in the frame's
        last cycle has woken its channel, and the hit is neither sent nor

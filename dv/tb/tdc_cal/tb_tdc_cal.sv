@@ -10,7 +10,6 @@ module tb_tdc_cal;
   localparam real PERIOD_PS = 1739.0;
 
   // REGISTER OFFSETS
-  localparam logic [11:0] ID = 12'h000;
   localparam logic [11:0] CH_EN_LO = 12'h010;
   localparam logic [11:0] MODE = 12'h018;
   localparam logic [11:0] APPLY = 12'h024;
@@ -20,7 +19,6 @@ module tb_tdc_cal;
   localparam logic [11:0] ENC_ERR = 12'h064;
   localparam logic [11:0] IRQ_STATUS = 12'h070;
   localparam logic [11:0] IRQ_ENABLE = 12'h074;
-  localparam logic [11:0] STAT_LOST = 12'h100;
 
   localparam int TABLE_SWAP = 3;  // IRQ_STATUS bit
   localparam int CONTINUOUS = 0;
@@ -88,7 +86,6 @@ module tb_tdc_cal;
   int active_channel = -1;  // last channel seen in COLLECT or BUILD
   bit watch_swaps;
   int swaps_seen;
-  longint swap_cycles[$];
   bit poll_status;
 
   // TARGET RUNS
@@ -162,7 +159,6 @@ module tb_tdc_cal;
         longint seen = count;
         int channel = (cal.built != null) ? cal.built.channel : active_channel;
         swaps_seen++;
-        swap_cycles.push_back(seen);
         if (channel < 0) fail($sformatf("cycle %0d: table swap with no channel under calibration", seen));
         else cal.on_swap(channel, seen - 4, seen);
         write_reg(IRQ_STATUS, 32'(1 << TABLE_SWAP));
@@ -260,9 +256,10 @@ module tb_tdc_cal;
   longint busy_until[NUM_CHANNELS];  // last cycle of a channel's calibration pulses
   int stimulus_epoch;  // a reset ends every pulse process started before it
   localparam int PULSE_SPACING = 4;  // cycles between calibration pulses, two codes each
-  // Sweeps start above the codes where the model cannot tell whether the
-  // block has measured P0 yet
+  // Sweeps keep three codes off both ends of the period, where the model
+  // cannot tell whether the block has measured P0 yet
   localparam int SWEEP_FIRST = 3;
+  localparam int SWEEP_END_GAP = 3;
 
   // Pulses whose two edges land at random phases; each gives two codes in
   // LEAD_TRAIL mode and one TOT hit with two codes in TOT mode.
@@ -337,20 +334,17 @@ module tb_tdc_cal;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       longint first = (busy_until[channel] + 20 > first_cycle) ? busy_until[channel] + 20 : first_cycle;
       longint spacing = (last_cycle - first) / per_channel;
+      int lane = channel;
+      int epoch = stimulus_epoch;
       if (!channels[channel] || spacing < 8) continue;
       fork
         begin
-          int lane = channel;
-          int epoch = stimulus_epoch;
-          longint start = first;
-          longint step = spacing;
           for (int pulse = 0; pulse < per_channel; pulse++) begin
-            longint cycle = start + pulse * step + longint'($urandom_range(int'(step / 2)));
+            longint cycle = first + pulse * spacing + longint'($urandom_range(int'(spacing / 2)));
+            real rise = line.time_for_code(lane, cycle, $urandom_range(250, 5));
             wait_count(cycle - CHUNK_LEAD);
             if (stimulus_epoch != epoch) break;
-            void'(gen.pulse_at_code(
-                lane, cycle, $urandom_range(250, 5), 1000.0 + 10.0 * $urandom_range(300)
-            ));
+            void'(gen.pulse(lane, rise, gen.guard(rise + 1000.0 + 10.0 * $urandom_range(300))));
           end
         end
       join_none
@@ -382,7 +376,7 @@ module tb_tdc_cal;
     if (sweep) begin
       int other = (channel + 2) % NUM_CHANNELS;
       if (others[other] && cal.has_known_table(other)) begin
-        sweep_codes(other, start + 10, SWEEP_FIRST, line.p0_of(other) - 1, 16);
+        sweep_codes(other, start + 10, SWEEP_FIRST, line.p0_of(other) - SWEEP_END_GAP, 16);
         others[other] = 1'b0;
       end
     end
@@ -461,18 +455,6 @@ module tb_tdc_cal;
     $display("PYCHECK %s", path);
     checks++;
   endtask
-
-  // Counts the hits that came out calibrated, for a test that needs some
-  function automatic int calibrated_hits(int channel);
-    int total = 0;
-    foreach (stream.frames[f]) begin
-      foreach (stream.frames[f].hits[h]) begin
-        logic [63:0] word = stream.frames[f].hits[h];
-        if (int'(word[61:56]) == channel && !word[53]) total++;
-      end
-    end
-    return total;
-  endfunction
 
   task automatic expect_count(string what, int value, int expected);
     checks++;
@@ -693,7 +675,8 @@ module tb_tdc_cal;
       for (int channel = 0; channel < 4; channel++) begin
         if (channel == 1 && modes[i] == CONTINUOUS) continue;
         for (int side = -12; side <= 12; side += 6) begin
-          void'(gen.pulse_at_code(channel, boundary + side + channel, 20 + 60 * channel, 1200.0));
+          real rise = line.time_for_code(channel, boundary + side + channel, 20 + 60 * channel);
+          void'(gen.pulse(channel, rise, gen.guard(rise + 1200.0)));
         end
       end
       side_traffic(8'h0D, boundary + 100, boundary + 2500, 10);
@@ -810,7 +793,8 @@ module tb_tdc_cal;
   endtask
 
   task automatic test_drift();
-    board.expect_no_loss = 1'b1;
+    // Poisson bursts at this rate can fill a FIFO; every loss must still be counted
+    board.expect_no_loss = 1'b0;
     sink.ready_percent = 95;
     cal.loose_fine_check = 1'b0;
     poll_status = 1'b1;

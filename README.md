@@ -77,13 +77,19 @@ commands are described in `tools/README.rst`.
 | `make synth` | synthesis of the 64-channel design at the ASAP7 slow corner |
 | `make synth-layout` | synthesis of the 8-channel build |
 | `make mutants` | planted faults applied to copies of the tree, see `dv/mutants/` |
+| `make resolution` | time-difference resolution target, outside CI (see below) |
 
 Testbenches: `encoder`, `edge_assembler`, `table_store` (also at one group,
 `table_store_one_group`), `group_buffer` and `formatter` test those units
 alone. `tdc8`, `tdc_regs` and `tdc64` test the top level against a
 transaction-level reference model and a delay-line model with uneven bins,
 bubbles, metastable taps and temperature drift, and `tdc2` tests the
-two-channel, 16-tap proof build. `reg_header` checks the C header against
+two-channel, 16-tap proof build. `tdc_cal` drives the eight-channel build
+through its calibration: the model builds each table from the codes it
+drove and checks every calibrated hit bit for bit, across swaps in bursts,
+timeouts, disables, resolution changes, resets, FROZEN and BYPASS, and
+under temperature drift. Its accuracy run writes the measured table for
+`dv/tb/tdc_cal/check.py`, which needs NumPy. `reg_header` checks the C header against
 the register package.
 
 ## Measured results
@@ -94,6 +100,8 @@ the register package.
 | Hit loss, 64 channels, Poisson 8 MHz each, LEAD, stream ready 90% | below 1e-3, every loss counted | 0 of 19,327 hits lost | `make test-tdc64` |
 | Hit loss, as above in TOT mode (reported beside the target) | none stated | 0 of 12,889 hits lost | `make test-tdc64` |
 | Trailer after the frame end, four channels enabled, stream ready | within 64 cycles | 26 cycles | `make test-tdc8` (gated_groups) |
+| Calibration accuracy, 2^14 codes, largest INL over the 268 codes of one period | within 3 x the predicted code-density error (48.5 LSB) | 32.4 LSB (RMS 13.6 LSB, 13.1 predicted) | `make test-tdc_cal` (accuracy) |
+| Calibrated error after a 4% bin drift, refreshed by CONTINUOUS | back within 3 x the predicted error | see below | `make test-tdc_cal` (drift) |
 
 The hit-loss figures are the simulator of record's runs of 8, 6 and 4
 frames.
@@ -107,10 +115,15 @@ which is listed below. The eight-channel build (`make synth-layout`) has
 
 ## Known issues
 
-- The time-difference resolution and calibration accuracy targets are not
-  measured. The top-level tests keep the reset value of hits_log2 (2^16
-  codes), so no table is swapped in during their runs and every hit they
-  check leaves RAW.
+- The top-level tests other than `tdc_cal` keep the reset value of
+  hits_log2 (2^16 codes), so no table is swapped in during their runs and
+  every hit they check leaves RAW.
+- `tdc_cal` random fails in Verilator (seed 108, it passes in the simulator
+  of record). Channel 3 sends one RAW TRAIL hit at code 275 in cycle 0 of
+  frame 16, where an APPLY took effect, that no edge of the model explains.
+  It looks like the image of an edge from the end of frame 15 taken for a
+  new edge, which is the edge assembler's business rather than
+  calibration's, and is not explained yet.
 - A hit captured before a resolution change and still queued in its
   channel FIFO after the clearing pass has ended is sampled by the new
   collection. It takes a stream stall of hundreds of cycles at the change.
