@@ -128,7 +128,7 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Medium
      - hits_log2 up to 26, 27-bit histogram bins.
      - ``make resolution`` at 2^25 codes per channel, seed fixed before
-       the run
+       the run (worst mean 0.87 LSB, worst RMS ratio 1.017)
    * - R14
      - A gated group sends its frame marker before an edge in the frame's
        last cycle has woken its channel, and the hit is neither sent nor

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Usage: dv/scripts/resolution.sh BUILD_DIR [plusargs]
 set -eu -o pipefail
 build=$1
 shift

@@ -101,10 +101,27 @@ the register package.
 | Hit loss, as above in TOT mode (reported beside the target) | none stated | 0 of 12,889 hits lost | `make test-tdc64` |
 | Trailer after the frame end, four channels enabled, stream ready | within 64 cycles | 26 cycles | `make test-tdc8` (gated_groups) |
 | Calibration accuracy, 2^14 codes, largest INL over the 268 codes of one period | within 3 x the predicted code-density error (48.5 LSB) | 32.4 LSB (RMS 13.6 LSB, 13.1 predicted) | `make test-tdc_cal` (accuracy) |
-| Calibrated error after a 4% bin drift, refreshed by CONTINUOUS | back within 3 x the predicted error | see below | `make test-tdc_cal` (drift) |
+| Calibrated error after a 4% bin drift, refreshed by CONTINUOUS | back within 3 x the predicted error (58 LSB) | channel 0: 27 LSB before, 109 after the drift, 27 after its refresh; channel 1: 39, 126, 22 | `make test-tdc_cal` (drift) |
+| Time-difference resolution, 14 steps from 0 to 1 us, tables from 2^25 codes | mean within 1 LSB, RMS at most 1.15 x the NumPy limit | worst mean 0.87 LSB, worst RMS ratio 1.017 | `make resolution` |
 
 The hit-loss figures are the simulator of record's runs of 8, 6 and 4
-frames.
+frames. The calibration figures are the simulator of record's runs of
+`tdc_cal` (seeds 109 and 110).
+
+`make resolution` runs outside CI. It builds the two-channel top with 384
+taps in Verilator (`-O3`, no waveform) with a snapshot driver that takes
+the delay-line model's bins (widest bin 2.26 and 2.29 times the average)
+and builds each snapshot from their cumulative delays. The engine in the
+RTL builds both tables from 2^25 codes per channel at uniform phases (seed
+1, fixed before the run), calibration is then FROZEN, and each time
+difference is measured on 8,192 pairs at random phases.
+`dv/scripts/resolution_check.py` computes the quantization limit from the
+same bins with NumPy (7.7 to 8.2 LSB, 3.3 to 3.5 ps). The run takes about
+84 million cycles, 46 minutes of simulation on a shared eight-core machine
+plus 3 to 6 minutes of build. Every step's mean error lies between 0.62
+and 0.87 LSB, the offset between the two tables. That is 2.5 times the
+spread of T / sqrt(6 N) = 0.29 LSB that code density predicts, so a small
+systematic part may remain.
 
 Synthesis of the 64-channel design (`make synth`) gives 545,347 cells,
 91,282 of them registers, with an area of 83,608 um^2. By the synthesis
