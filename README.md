@@ -96,6 +96,7 @@ commands are described in `tools/README.rst`.
 | `make synth-layout` | synthesis of the 8-channel build |
 | `make power` | power of the 8-channel netlist in four runs, see below |
 | `make mutants` | planted faults applied to copies of the tree, see `dv/mutants/` |
+| `make resolution` | time-difference resolution target, outside CI (see below) |
 
 Testbenches: `encoder`, `edge_assembler`, `table_store` (also at one group,
 `table_store_one_group`), `cd_engine` (also at the proof build's size,
@@ -112,7 +113,14 @@ with and without gating and the streams are compared word by word, every
 GATED read is checked against a model of the gating rule, reads are timed
 to each cycle around a gate's closing and around PWR_CTRL boundaries, and
 the activity flag that the delay-line model drives is checked against its
-snapshots. `reg_header` checks the C header against the register package.
+snapshots.
+`tdc_cal` drives the eight-channel build
+through its calibration: the model builds each table from the codes it
+drove and checks every calibrated hit bit for bit, across swaps in bursts,
+timeouts, disables, resolution changes, resets, FROZEN and BYPASS, and
+under temperature drift. Its accuracy run writes the measured table for
+`dv/tb/tdc_cal/check.py`, which needs NumPy. `reg_header` checks the C header against
+the register package.
 
 ## Measured results
 
@@ -122,9 +130,28 @@ snapshots. `reg_header` checks the C header against the register package.
 | Hit loss, 64 channels, Poisson 8 MHz each, LEAD, stream ready 90% | below 1e-3, every loss counted | 0 of 19,327 hits lost | `make test-tdc64` |
 | Hit loss, as above in TOT mode (reported beside the target) | none stated | 0 of 12,889 hits lost | `make test-tdc64` |
 | Trailer after the frame end, four channels enabled, stream ready | within 64 cycles | 26 cycles | `make test-tdc8` (gated_groups) |
+| Calibration accuracy, 2^14 codes, largest INL over the 268 codes of one period | within 3 x the predicted code-density error (48.5 LSB) | 32.4 LSB (RMS 13.6 LSB, 13.1 predicted) | `make test-tdc_cal` (accuracy) |
+| Calibrated error after a 4% bin drift, refreshed by CONTINUOUS | back within 3 x the predicted error (58 LSB) | channel 0: 27 LSB before, 109 after the drift, 27 after its refresh; channel 1: 39, 126, 22 | `make test-tdc_cal` (drift) |
+| Time-difference resolution, 14 steps from 0 to 1 us, tables from 2^25 codes | mean within 1 LSB, RMS at most 1.15 x the NumPy limit | worst mean 0.87 LSB, worst RMS ratio 1.017 | `make resolution` |
 
 The hit-loss figures are the simulator of record's runs of 8, 6 and 4
-frames.
+frames. The calibration figures are the simulator of record's runs of
+`tdc_cal` (seeds 109 and 110).
+
+`make resolution` runs outside CI. It builds the two-channel top with 384
+taps in Verilator (`-O3`, no waveform) with a snapshot driver that takes
+the delay-line model's bins (widest bin 2.26 and 2.29 times the average)
+and builds each snapshot from their cumulative delays. The engine in the
+RTL builds both tables from 2^25 codes per channel at uniform phases (seed
+1, fixed before the run), calibration is then FROZEN, and each time
+difference is measured on 8,192 pairs at random phases.
+`dv/scripts/resolution_check.py` computes the quantization limit from the
+same bins with NumPy (7.7 to 8.2 LSB, 3.3 to 3.5 ps). The run takes about
+84 million cycles, 46 minutes of simulation on a shared eight-core machine
+plus 3 to 6 minutes of build. Every step's mean error lies between 0.62
+and 0.87 LSB, the offset between the two tables. That is 2.5 times the
+spread of T / sqrt(6 N) = 0.29 LSB that code density predicts, so a small
+systematic part may remain.
 
 Synthesis of the 64-channel design (`make synth`) gives 490,339 cells,
 96,068 of them registers, with an area of 81,577 um^2. By the synthesis
@@ -165,10 +192,15 @@ ratios are 0.984 (idle) and 0.995 (half). The four runs took 11 minutes with
 
 ## Known issues
 
-- The time-difference resolution and calibration accuracy targets are not
-  measured. The top-level tests keep the reset value of hits_log2 (2^16
-  codes), so no table is swapped in during their runs and every hit they
-  check leaves RAW.
+- The top-level tests other than `tdc_cal` keep the reset value of
+  hits_log2 (2^16 codes), so no table is swapped in during their runs and
+  every hit they check leaves RAW.
+- `tdc_cal` random fails in Verilator (seed 108, it passes in the simulator
+  of record). Channel 3 sends one RAW TRAIL hit at code 275 in cycle 0 of
+  frame 16, where an APPLY took effect, that no edge of the model explains.
+  It looks like the image of an edge from the end of frame 15 taken for a
+  new edge, which is the edge assembler's business rather than
+  calibration's, and is not explained yet.
 - A hit captured before a resolution change and still queued in its
   channel FIFO after the clearing pass has ended is sampled by the new
   collection. It takes a stream stall of hundreds of cycles at the change.
