@@ -710,7 +710,8 @@ assembler. No gate closes with anything in flight.
 
 With a the cycle of the channel's last wake-up, its gate is closed as
 follows. "Enabled" is the channel's CH_EN bit in the configuration of the
-snapshot on the port, and the PWR_CTRL fields are those active in the cycle.
+snapshot on the port, and the PWR_CTRL fields are those active in the cycle
+before, so a PWR_CTRL change acts from the cycle after its boundary.
 
 .. list-table::
    :header-rows: 1

@@ -79,7 +79,7 @@ class tw_power_model;
                           bit test_mode);
     string text = "";
     bit consecutive = have_last && last_cycle == cycle - 1;
-    tw_cfg active = model.cfg_at(cycle);  // PWR_CTRL of this cycle
+    tw_cfg active = model.cfg_at(cycle);
     tw_cfg previous = model.cfg_at(cycle - 1);
     tw_cfg on_port = model.cfg_at(cycle - 3);  // snapshot on the port
     tw_cfg announced = model.cfg_at(cycle - 2);  // snapshot the flag announces
@@ -121,8 +121,8 @@ class tw_power_model;
     if (test_mode_of.exists(cycle - KEEP)) test_mode_of.delete(cycle - KEEP);
     for (int channel = 0; channel < num_channels; channel++) begin
       bit enabled = on_port.ch_en[channel];
-      // Clearing idle_gate opens the gates from the cycle after the boundary
-      tw_cfg power = (!active.idle_gate && previous.idle_gate && cycle > 0) ? previous : active;
+      // PWR_CTRL acts from the cycle after the boundary, set or cleared
+      tw_cfg power = (cycle > 0) ? previous : active;
       int idle = power.idle_cycles > DEPTH ? power.idle_cycles : DEPTH;
       bit closed;
       bit unsure = 1'b0;
