@@ -7,6 +7,9 @@
 # exits 0 after an $error or a failed assertion, so any "%Error" line fails the run.
 # A run that prints "PYCHECK" has written +OUT_FILE for dv/tb/NAME/check.py,
 # which must then exist, exit 0 and print "TB PASS" as well.
+# A run named in dv/tb/NAME/known_failing.txt ("RUN_NAME reason" a line) is a
+# test that fails on a known issue: it still runs, and a failure is reported
+# as KNOWN-FAIL with its reason and counts neither as passed nor as failed.
 set -u
 build=$1
 shift
@@ -52,8 +55,14 @@ run_one() {
     fi
     cat "$log.check" >>"$log" 2>/dev/null
   fi
+  local reason=""
+  if [ -f dv/tb/"$tb"/known_failing.txt ]; then
+    reason=$(awk -v run="$run" '$1 == run { $1 = ""; sub(/^ /, ""); print; exit }' dv/tb/"$tb"/known_failing.txt)
+  fi
   if [ $rc -eq 0 ] && grep -q "TB PASS" "$log"; then
-    echo "PASS $tb.$run.$sim"
+    echo "PASS $tb.$run.$sim${reason:+ (listed as known failing, now passes)}"
+  elif [ -n "$reason" ]; then
+    echo "KNOWN-FAIL $tb.$run.$sim ($reason; see $log)"
   else
     echo "FAIL $tb.$run.$sim (exit $rc, see $log)"
     return 1
@@ -82,9 +91,11 @@ results=$build/results.txt
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$list" | tee "$results"
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
+known=$(grep -c '^KNOWN-FAIL' "$results")
 expected=$(wc -l <"$list")
-if [ $((passed + failed)) -ne "$expected" ]; then
-  failed=$((expected - passed))
+if [ $((passed + failed + known)) -ne "$expected" ]; then
+  failed=$((expected - passed - known))
 fi
+[ "$known" -eq 0 ] || echo "$known runs failed on known issues (KNOWN-FAIL lines above)"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
