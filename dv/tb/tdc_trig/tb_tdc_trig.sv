@@ -953,6 +953,7 @@ module tb_tdc_trig;
       "overlap": test_overlap();
       "burst": test_burst(4.0, 1'b0);
       "burst_lossless": test_burst(2.0, 1'b1);
+      "burst_strict": test_burst(4.0, 1'b1);
       "late_end": test_late_end();
       "burst_drop": test_burst_drop();
       "limits": test_limits();
