@@ -8,6 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${JOBS:-$(nproc)}
 timeout_s=${MUTANT_TIMEOUT:-300}
 waivers=$root/dv/mutants/waivers.tsv
+equivalents=$root/dv/mutants/equivalent.tsv
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 rm -rf "$work"/d[0-9]*-* "$work/clean" "$work/source"
@@ -140,12 +141,19 @@ while IFS=$'\t' read -r id file line class operator old new test; do
     verdict="no-verdict (clean run $clean)"
   elif [ "$verdict" = survived ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     verdict=waived
+  elif [ "$verdict" = survived ] && [ -f "$equivalents" ] && grep -q "^$id	" "$equivalents"; then
+    if "$root/dv/mutants/prove_equivalent.sh" "$id" "$work/$id/proof" >"$work/$id/proof.log" 2>&1; then
+      verdict=equivalent
+    else
+      verdict="survived (equivalence proof failed, see $work/$id/proof.log)"
+    fi
   fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$(cat "$work/$id/line" 2>/dev/null || echo "$line")" \
     "$old" "$new" "$test" "$verdict" >>"$results"
   case "$verdict" in
     killed) echo "PASS mutant.$id (killed by $test)" ;;
     waived) echo "PASS mutant.$id (survived $test, waived in dv/mutants/waivers.tsv)" ;;
+    equivalent) echo "PASS mutant.$id (survived $test, proved equivalent by dv/mutants/prove_equivalent.sh)" ;;
     *) echo "FAIL mutant.$id ($verdict, $file:$line, $operator, $test, see $work/$id/run.log)" ;;
   esac
 done <"$rows"
@@ -165,4 +173,4 @@ EOF
 killed=$(grep -c '	killed$' "$results")
 total=$(wc -l <"$results")
 echo "$killed of $total mutants killed, results in $results"
-[ "$total" -gt 0 ] && ! cut -f7 "$results" | grep -qv '^killed$\|^waived$'
+[ "$total" -gt 0 ] && ! cut -f7 "$results" | grep -qv '^killed$\|^waived$\|^equivalent$'
