@@ -26,6 +26,7 @@ module tb_tdc8;
   logic rst_n = 1'b0;
   longint count;
   longint max_cycles = 400000;
+  logic test_mode = 1'b0;  // holds every clock gate open
   logic trigger = 1'b0;
 
   tw_apb_if apb (.clk(clk));
