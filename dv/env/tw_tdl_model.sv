@@ -188,16 +188,12 @@ class tw_tdl_model;
       positions.push_back(position);
     end
 
+    // A disabled snapshot marks nothing. An edge of its cycle can still show
+    // as an image in the next snapshot, and when that one is enabled it is new
+    // there, because that snapshot has no history. Edges never shown enabled
+    // are suppressed when they retire.
     if (!enabled) begin
       line = {384{held_level[channel]}};
-      foreach (shown[i]) begin
-        if (!shown[i].seen) begin
-          shown[i].seen = 1'b1;
-          shown[i].suppressed = 1'b1;
-          shown[i].seen_cycle = cycle;
-          seen_queue.push_back(shown[i]);
-        end
-      end
       activity[cycle][channel] = 1'b0;
       last_tap0[channel] = held_level[channel];
       return line;
