@@ -226,7 +226,8 @@ measured S and P0 when it is disabled and enabled again.
 
 The first enabled snapshot after reset or after a disabled one has no
 history, so every transition it shows is new (a third one is an encoder
-error).
+error). This includes the image of an edge from the disabled cycle before
+it, which is then handled as a late edge.
 
 Two edges of one channel are resolved exactly when they are at least 32
 taps apart on the line, which is about 200 ps.

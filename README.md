@@ -195,12 +195,6 @@ ratios are 0.984 (idle) and 0.995 (half). The four runs took 11 minutes with
 - The top-level tests other than `tdc_cal` keep the reset value of
   hits_log2 (2^16 codes), so no table is swapped in during their runs and
   every hit they check leaves RAW.
-- `tdc_cal` random fails in Verilator (seed 108, it passes in the simulator
-  of record). Channel 3 sends one RAW TRAIL hit at code 275 in cycle 0 of
-  frame 16, where an APPLY took effect, that no edge of the model explains.
-  It looks like the image of an edge from the end of frame 15 taken for a
-  new edge, which is the edge assembler's business rather than
-  calibration's, and is not explained yet.
 - A hit captured before a resolution change and still queued in its
   channel FIFO after the clearing pass has ended is sampled by the new
   collection. It takes a stream stall of hundreds of cycles at the change.
