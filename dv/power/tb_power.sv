@@ -10,11 +10,14 @@ module tb_power;
   localparam int NUM_TAPS = 384;
   localparam longint FRAME = 4096;
   localparam int RESET_CYCLES = 8;
+  localparam logic [15:0] IDLE_CYCLES = 16'd64;
 
   // REGISTER OFFSETS
   localparam logic [11:0] CH_EN_LO = 12'h010;
   localparam logic [11:0] MODE = 12'h018;
   localparam logic [11:0] APPLY = 12'h024;
+  localparam logic [11:0] PWR_CTRL = 12'h040;
+  localparam logic [11:0] GATED_LO = 12'h05C;
 
   // WORD TAGS
   localparam logic [1:0] TAG_HEADER = 2'b01;
@@ -129,6 +132,8 @@ module tb_power;
     bit half;
     bit hits;
     int pulses;
+    logic [31:0] gated;
+    logic slverr;
 
     if (!$value$plusargs("run=%s", run)) run = "full";
     if (!$value$plusargs("vcd=%s", vcd_file)) vcd_file = "power.vcd";
@@ -150,13 +155,15 @@ module tb_power;
     line.meta_percent = 10;
     gen = new(line);
 
-    // Reset, then configure. The setting takes effect at the first frame
+    // Reset, then configure. Every run gates idle channels after 64 quiet
+    // cycles, as a user would. The settings take effect at the first frame
     // boundary, where the traffic starts.
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
     write_reg(bfm, CH_EN_LO, 32'(channels));
     write_reg(bfm, MODE, {23'd0, half, 8'd0});
     write_reg(bfm, APPLY, 32'd1);
+    write_reg(bfm, PWR_CTRL, {8'd0, IDLE_CYCLES, 7'd0, 1'b1});
 
     traffic_start = FRAME + 8;
     window_start = traffic_start + warm_cycles;
@@ -174,6 +181,11 @@ module tb_power;
       $fatal(1, "line enables %b half %b, configured %b and %b", tdl_enable, tdl_half_res,
              channels, half);
     end
+    bfm.read(GATED_LO, gated, slverr);
+    if (slverr !== 1'b0) $fatal(1, "read GATED_LO: PSLVERR is %b", slverr);
+    if (!hits && gated[NUM_CHANNELS-1:0] !== '1) begin
+      $fatal(1, "channels %b still clocked without traffic", ~gated[NUM_CHANNELS-1:0]);
+    end
     $dumpfile(vcd_file);
     $dumpvars(0, dut);
     repeat (window_cycles) @(negedge clk);
@@ -184,6 +196,7 @@ module tb_power;
     // there was traffic, so that the activity belongs to the run named.
     $display("power run %s: %0d pulses placed, %0d hit words, %0d headers, window %0d cycles",
              run, pulses, hits_out, headers_out, window_cycles);
+    $display("power run %s: GATED_LO 0x%02h at the window start", run, gated[NUM_CHANNELS-1:0]);
     if (unknown_words > 0) $fatal(1, "%0d stream words hold unknown bits", unknown_words);
     if (headers_out == 0) $fatal(1, "no frame header left the block");
     if (hits && hits_out < pulses / 4) $fatal(1, "only %0d hit words for %0d pulses", hits_out, pulses);
