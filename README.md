@@ -153,15 +153,19 @@ and 0.87 LSB, the offset between the two tables. That is 2.5 times the
 spread of T / sqrt(6 N) = 0.29 LSB that code density predicts, so a small
 systematic part may remain.
 
-Synthesis of the 64-channel design (`make synth`) gives 490,339 cells,
-96,068 of them registers, with an area of 81,577 um^2. By the synthesis
-tool's estimate of the layout the 575 MHz clock is met with 67 ps to spare.
-By ideal clocks before repair the worst slack is -21.3 ps (total
--1,007 ps), which is listed below. Synthesis clocks 80,540 of the register
-bits (83.8%) through clock gates: 95% of the encoder, 97% of the channel
-FIFOs, 94% of the group buffers and 97% of the lookups. The report
-(`results.rpt`) lists the share per unit. The eight-channel build
-(`make synth-layout`) had 71,602 cells before clock gating.
+Synthesis of the 64-channel design (`make synth`) gives 608,238 cells,
+136,494 of them registers, with an area of 125,505 um^2. It clocks 131,375
+of the register bits (96.2%) through clock gates, its own or the channel
+and group gates of the power controller: every bit of the encoders, edge
+assemblers, channel FIFOs, lookups and time indexes, 92.6% of the group
+buffers and 16.5% of the arbiters. The report (`results.rpt`) lists the
+share per unit. By ideal clocks before repair the worst slack is -285.7 ps
+(total -3,676 ps), and by the synthesis tool's estimate of the layout the
+575 MHz clock is missed by 43 ps. Both are listed below. The run takes
+4.5 minutes on three cores. The eight-channel build (`make synth-layout`)
+gives 92,332 cells, 22,036 of them registers, with an area of
+19,586 um^2, a worst slack of -26.3 ps by ideal clocks and 56 ps to spare
+by the layout estimate.
 
 ## Power
 
@@ -171,24 +175,33 @@ its unit. The simulator runs it with the kit's cell models, a testbench
 configures the block over APB and drives snapshots from the delay-line
 model, and OpenSTA turns the activity of a 1,500-cycle window into power.
 The window starts 600 cycles after the first frame boundary, where the
-configuration takes effect.
+configuration takes effect. Every run sets PWR_CTRL.idle_gate with
+idle_cycles at 64, the setting a user brings the block up with. The runs
+without hits read GATED_LO at the window start and fail unless every
+channel's gate is closed.
 
 | Run | Stimulus | Cells (mW) | Cells against full | Target |
 |-----|----------|------------|--------------------|--------|
-| full | Poisson pulses at 8 MHz on every channel, full resolution, LEAD | 4.585 | 1.000 | |
-| half | the same in half resolution | 4.417 | 0.963 | at most 0.70 |
-| idle | every channel enabled, no hits | 4.058 | 0.885 | at most 0.20 |
-| off | every channel disabled | 2.678 | 0.584 | none stated |
+| full | Poisson pulses at 8 MHz on every channel, full resolution, LEAD | 7.055 | 1.000 | |
+| half | the same in half resolution | 7.057 | 1.000 | at most 0.70 |
+| idle | every channel enabled, no hits | 1.223 | 0.173 | at most 0.20 |
+| off | every channel disabled | 1.205 | 0.171 | none stated |
 
-In the full run the encoders draw 2.33 mW, the edge assemblers 1.34 mW, the
-arbiters 0.27 mW, the channel FIFOs 0.20 mW and the group buffers 0.13 mW.
-Both targets are missed, see the known issues.
+In the full run the encoders draw 2.58 mW, the edge assemblers 1.76 mW,
+the channel FIFOs 0.60 mW, the trigger unit 0.39 mW, the channel clock
+gates 0.37 mW, the arbiters 0.28 mW and the lookups 0.22 mW. In the idle
+run the channel and group gates are closed, and the trigger unit, the
+arbiters, the time indexes and the group buffers draw most of what is
+left. The idle target is met and the half-resolution target is missed, see
+the known issues.
 
 We compare the standard cells, because the platform's RAM models charge the
 same energy at every clock edge whether the RAM is selected or not
-(27.97 mW in every run), which no real SRAM does. With the macros the
-ratios are 0.984 (idle) and 0.995 (half). The four runs took 11 minutes with
-`make -j4 power` on a loaded eight-core machine, so they stay outside CI.
+(37.64 mW in every run, 9.67 mW of it in the calibration histogram), which
+no real SRAM does. With the macros the ratios are 0.869 (idle) and 1.000
+(half). The four runs took 16 minutes with `make -j3 power` on a shared
+three-core machine, most of it in the static timing tool, so they stay
+outside CI.
 
 ## Known issues
 
@@ -223,23 +236,34 @@ ratios are 0.984 (idle) and 0.995 (half). The four runs took 11 minutes with
   prune the rest. Windows read any entry, so all 20,480 flops of the
   64-channel build are now kept. Two 128 x 64 register-file macros a group
   would hold it in less area.
-- The power targets are not met by the last measurement, which was made
-  on the eight-channel netlist before the power controller was merged
-  (`make power`): an idle enabled channel set drew 0.885 of the 8 MHz
-  figure (target 0.20) and half resolution 0.963 of full (target 0.70).
-  Synthesis gates the encoder's count banks on the channel enable alone and
-  keeps the hold on unchanged counts as a multiplexer, so an enabled
-  encoder is clocked every cycle.
+- Half resolution draws 1.000 of full resolution in `make power`
+  (7.057 mW against 7.055 mW of cells, target 0.70). Split by cell kind
+  on the same activity, the encoders' held odd banks save 0.21 mW in their clock gates and 0.27 mW in their
+  flops, but the combinational logic draws 0.49 mW more (0.61 mW against
+  0.12 mW). The odd taps still reach the stage-1 counters and the compare
+  against the held odd counts, and in half resolution the delay-line model
+  lets them float, so they toggle at random every cycle. Masking them with
+  the snapshot's resolution would recover that 0.49 mW only. The rest of
+  the channel does not depend on resolution. Of the 390 flops of an edge
+  assembler, 211 sit behind the channel's gate alone and load every cycle
+  while it is open, and the assemblers draw 1.76 mW in both runs. The
+  channel FIFOs' clock gates draw 0.52 mW. To reach 0.70, half resolution
+  must save 2.12 mW, which the encoders (2.58 mW) could only give at 18%
+  of their full figure while still encoding the even taps, so the
+  assemblers' clocking must come down as well.
 - The clock tree and the gate enable timing are unchecked, because no
   layout has been run.
-- Timing is not met by ideal clocks before repair. The encoder's transition
-  select now has a stage of its own (ENC_LATENCY 4), its count banks load
-  per segment and stage 2 reads copies of the resolution flag, so no
-  encoder path is among the 20 worst any more. The worst slack of
-  `make synth` is -21.3 ps (total -1,007 ps), on the edge assembler's
-  `edge_b` registers, where a select from the encoder output fans out to 39
-  and 22 loads. The layout estimate meets the clock with 67 ps to spare. No
-  layout has been run.
+- Timing is not met. The worst slack of `make synth` is -285.7 ps by
+  ideal clocks (total -3,676 ps), and the layout estimate misses the clock
+  by 43 ps. The worst paths start at the arbiters' `count_r` and run
+  through the age compare that drops a record, the lost-hit increments,
+  the first two adder levels of the loss sum and the wide OR of its level-2
+  load. They end at the enables of the clock gates that synthesis
+  put in front of that bank (-285.7 ps) and at its data inputs (-71.7 ps).
+  The same increments reach the interrupt status enable (-35.6 ps). The
+  arbiters' `level1_age_r` miss by 5.3 ps. The eight-channel build misses
+  by 26.3 ps by ideal clocks, on the group buffer cursor's `frame_next_r`
+  and the trigger unit's `pending_r`. No layout has been run.
 - Layout (`make pnr`), equivalence checking, the gate-level test from an
   unknown state, the coverage target and the formal proofs are not written
   yet.
