@@ -74,21 +74,24 @@ export build
 for tb in "$@"; do
   build_verilator "$tb" &
 done
-wait
 
+# The simulator of record's runs go ahead while Verilator builds, and the
+# Verilator runs follow once every build has ended.
 list=$build/runs.list
 : >"$list"
-for tb in "$@"; do
-  while read -r run seed args; do
-    case "$run" in '' | '#'*) continue ;; esac
-    for sim in poppy verilator; do
+for sim in poppy verilator; do
+  for tb in "$@"; do
+    while read -r run seed args; do
+      case "$run" in '' | '#'*) continue ;; esac
       echo "$sim $tb $run $seed${args:+ $args}" >>"$list"
-    done
-  done <dv/tb/"$tb"/runs.txt
+    done <dv/tb/"$tb"/runs.txt
+  done
 done
 
 results=$build/results.txt
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$list" | tee "$results"
+grep '^poppy ' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$results"
+wait
+grep '^verilator ' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee -a "$results"
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
 known=$(grep -c '^KNOWN-FAIL' "$results")
