@@ -8,7 +8,7 @@ plan later added R14 to R18, and changes made during the RTL work
 added R19 to R22. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
-``+TEST`` case. "Not built" marks a row whose unit is not in the RTL yet.
+``+TEST`` case.
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +114,11 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - group_buffer windows_overlap (overlapping windows); tdc_trig burst
        (16-trigger bursts at 4 MHz, events within their close bound, losses
        counted), burst_lossless (the same at 2 MHz, no hit lost) and
-       burst_drop (the seventeenth trigger dropped and counted)
+       burst_drop (the seventeenth trigger dropped and counted).
+       burst_strict, the 4 MHz bursts with no loss allowed, fails and is a
+       known issue: each event's scan reads from its window start to the
+       newest hit, so queued events stretch the buffer's live span
+       beyond 512 hits
    * - R11
      - TRIG_LAT 5750 at 8 MHz per channel needs about 640 live hits per
        group against 512 entries.
