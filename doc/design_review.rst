@@ -135,8 +135,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        even/odd split, and half resolution holds the odd half. Idle
        channels and groups are clock-gated through the gate wrapper.
      - clock_gate (gate behaviour in both simulators); tdc8 idle_gate and
-       the ``*_idle`` runs (gating leaves the stream unchanged); power
-       target runs not done yet
+       the ``*_idle`` runs (gating leaves the stream unchanged); make power
+       (idle 0.173 of full, met; half resolution 1.000 of full, target
+       0.70, missed and listed in the README's known issues)
    * - R13
      - The mean offset of two tables at 2^24 codes misses the one-LSB
        target 1.4% of the time.
