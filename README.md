@@ -165,19 +165,20 @@ and 0.87 LSB, the offset between the two tables. That is 2.5 times the
 spread of T / sqrt(6 N) = 0.29 LSB that code density predicts, so a small
 systematic part may remain.
 
-Synthesis of the 64-channel design (`make synth`) gives 608,238 cells,
-136,494 of them registers, with an area of 125,505 um^2. It clocks 131,375
-of the register bits (96.2%) through clock gates, its own or the channel
+Synthesis of the 64-channel design (`make synth`) gives 607,859 cells,
+136,676 of them registers, with an area of 125,511 um^2. It clocks 131,394
+of the register bits (96.1%) through clock gates, its own or the channel
 and group gates of the power controller: every bit of the encoders, edge
 assemblers, channel FIFOs, lookups and time indexes, 92.6% of the group
 buffers and 16.5% of the arbiters. The report (`results.rpt`) lists the
-share per unit. By ideal clocks before repair the worst slack is -285.7 ps
-(total -3,676 ps), and by the synthesis tool's estimate of the layout the
-575 MHz clock is missed by 43 ps. Both are listed below. The run takes
-4.5 minutes on three cores. The eight-channel build (`make synth-layout`)
-gives 92,332 cells, 22,036 of them registers, with an area of
-19,586 um^2, a worst slack of -26.3 ps by ideal clocks and 56 ps to spare
-by the layout estimate.
+share per unit. By ideal clocks before repair the worst slack is -68.3 ps
+(total -212.7 ps), which is listed below, and by the synthesis tool's
+estimate of the layout the 575 MHz clock is met with 35 ps to spare. The
+run takes about 8.5 minutes of CPU. The eight-channel build
+(`make synth-layout`) gave 92,332 cells, 22,036 of them registers, with an
+area of 19,586 um^2, a worst slack of -26.3 ps by ideal clocks and 56 ps to
+spare by the layout estimate, before the loss sum's input register was
+added.
 
 ## Power
 
@@ -259,17 +260,19 @@ outside CI.
   assemblers' clocking must come down as well.
 - The clock tree and the gate enable timing are unchecked, because no
   layout has been run.
-- Timing is not met. The worst slack of `make synth` is -285.7 ps by
-  ideal clocks (total -3,676 ps), and the layout estimate misses the clock
-  by 43 ps. The worst paths start at the arbiters' `count_r` and run
-  through the age compare that drops a record, the lost-hit increments,
-  the first two adder levels of the loss sum and the wide OR of its level-2
-  load. They end at the enables of the clock gates that synthesis
-  put in front of that bank (-285.7 ps) and at its data inputs (-71.7 ps).
-  The same increments reach the interrupt status enable (-35.6 ps). The
-  arbiters' `level1_age_r` miss by 5.3 ps. The eight-channel build misses
-  by 26.3 ps by ideal clocks, on the group buffer cursor's `frame_next_r`
-  and the trigger unit's `pending_r`. No layout has been run.
+- Timing is not met by ideal clocks before repair. After the encoder's
+  transition select got a stage of its own and the loss sum's increments a
+  register, the worst slack of `make synth` is -68.3 ps (total -212.7 ps),
+  and the layout estimate meets the clock with 35 ps to spare. The failing
+  paths start at the arbiters' `count_r` and run through the age compare
+  that drops a record and the lost-hit increments into the register
+  block: the HIT_LOST bit of `irq_status_r` (-68.3 ps) and the enable of a
+  clock gate that synthesis put in front of the per-channel lost counters
+  (-55.0 ps). Registering the increments once at the top, for the register
+  block as for the loss sum, is the next step. The eight-channel build
+  missed by 26.3 ps by ideal clocks before that change, on the group
+  buffer cursor's `frame_next_r` and the trigger unit's `pending_r`. No
+  layout has been run.
 - Layout (`make pnr`), equivalence checking, the gate-level test from an
   unknown state, the coverage target and the formal proofs are not written
   yet.
