@@ -191,7 +191,8 @@ The window starts 600 cycles after the first frame boundary, where the
 configuration takes effect. Every run sets PWR_CTRL.idle_gate with
 idle_cycles at 64, the setting a user brings the block up with. The runs
 without hits read GATED_LO at the window start and fail unless every
-channel's gate is closed.
+channel's gate is closed. The figures below were measured before the loss
+sum's increments got their input register (24 flops in this build).
 
 | Run | Stimulus | Cells (mW) | Cells against full | Target |
 |-----|----------|------------|--------------------|--------|
