@@ -10,4 +10,4 @@ start=$(date +%s)
 "$build/obj/sim" +verilator+seed+1 +OUT_DIR="$build" "$@" | tee "$build/sim.log"
 echo "simulation took $(($(date +%s) - start)) s" | tee -a "$build/sim.log"
 grep -q "TB PASS" "$build/sim.log"
-python3 dv/scripts/resolution_check.py "$build" | tee "$build/check.log"
+/usr/bin/python3 dv/scripts/resolution_check.py "$build" | tee "$build/check.log"
