@@ -705,7 +705,9 @@ module tb_tdc_power #(
       // One channel alone halfway to the next wake-up
       void'(gen.pulse_at_code(wake % NUM_CHANNELS, cycle + 350, 77, 900.0));
     end
-    boundary_hits(ALL_CHANNELS, 3, 3);
+    // One group at the frame end, so the words fit the 64 cycles before the
+    // trailer in the 64-channel build too
+    boundary_hits(64'hFF, 3, 3);
     watch(frame_start(4) + 200);
     finish(4, model.epoch);
   endtask
