@@ -140,3 +140,4 @@ mutants:
 
 mutants-draw:
 	dv/mutants/draw_mutants.py $(MUTANT_TABLE)
+include tools/pnr.mk

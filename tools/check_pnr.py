@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+problems = []
+
+
+def fail(text):
+    problems.append(text)
+
+
+def read_lines(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+        return []
+    return path.read_text().splitlines()
+
+
+# SUMMARY OF THE FINAL HOOK
+def read_summary(path):
+    slack = {}
+    wiring = None
+    for number, line in enumerate(read_lines(path), 1):
+        words = line.split()
+        if len(words) == 3 and words[0] in ("setup_slack", "hold_slack") and words[1] in CORNERS:
+            try:
+                slack[(words[0], words[1])] = float(words[2])
+            except ValueError:
+                fail(f"{path}:{number}: unparsed line: {line}")
+        elif len(words) == 2 and words[0] == "wiring_faults" and words[1].isdigit():
+            wiring = int(words[1])
+        else:
+            fail(f"{path}:{number}: unparsed line: {line}")
+    return slack, wiring
+
+
+# RULE VIOLATIONS
+# A report holds one block per violation: a type line, then indented lines
+# naming its sources and its box.
+def count_violations(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+        return None
+    count = 0
+    for number, line in enumerate(read_lines(path), 1):
+        if line.startswith("violation type:"):
+            count += 1
+        elif re.match(r"^\s+(srcs:|bbox|comment:)", line) or not line.strip():
+            continue
+        else:
+            fail(f"{path}:{number}: unparsed line: {line}")
+    return count
+
+
+# FAILING PATHS
+# The summary format has a header, a rule and one line per path ending in
+# its slack.
+def failing_paths(path):
+    paths = []
+    for number, line in enumerate(read_lines(path), 1):
+        words = line.split()
+        if not words or set(line.strip()) <= set("-") or words[0] == "Startpoint":
+            continue
+        if len(words) >= 3 and re.fullmatch(r"-?\d+(\.\d+)?", words[-1]):
+            paths.append((words[0], words[1], float(words[-1])))
+        elif line.startswith("No paths"):
+            continue
+        else:
+            fail(f"{path}:{number}: unparsed line: {line}")
+    return paths
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: check_pnr.py REPORTS_DIR LOGS_DIR")
+    reports = Path(sys.argv[1])
+    logs = Path(sys.argv[2])
+
+    slack, wiring = read_summary(reports / "6_signoff.rpt")
+    router_drc = count_violations(reports / "5_route_drc.rpt")
+    final_drc = count_violations(reports / "6_drc.rpt")
+
+    # FIGURES
+    metrics = {}
+    metrics_file = logs / "6_report.json"
+    if metrics_file.is_file():
+        metrics = json.loads(metrics_file.read_text())
+    else:
+        fail(f"{metrics_file} is missing")
+    figures = {
+        "instances": "finish__design__instance__count",
+        "standard_cells": "finish__design__instance__count__stdcell",
+        "macros": "finish__design__instance__count__macros",
+        "area_um2": "finish__design__instance__area",
+        "standard_cell_area_um2": "finish__design__instance__area__stdcell",
+        "utilization": "finish__design__instance__utilization",
+    }
+    for name, key in figures.items():
+        if key in metrics:
+            print(f"{name} {metrics[key]}")
+        else:
+            fail(f"{metrics_file}: no {key}")
+
+    # VERDICTS
+    for kind in ("setup_slack", "hold_slack"):
+        for corner in CORNERS:
+            value = slack.get((kind, corner))
+            if value is None:
+                fail(f"no {kind} for corner {corner}")
+                continue
+            print(f"{kind} {corner} {value:.2f} ps")
+            if value < 0:
+                fail(f"{kind} at {corner} is {value:.2f} ps")
+    if wiring is None:
+        fail("no wiring fault count")
+    else:
+        print(f"wiring_faults {wiring}")
+        if wiring:
+            fail(f"{wiring} wiring faults")
+    for name, count in (("router_drc", router_drc), ("final_drc", final_drc)):
+        if count is not None:
+            print(f"{name} {count}")
+            if count:
+                fail(f"{name}: {count} violations")
+
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            for start, end, value in failing_paths(reports / f"6_failing_{kind}_{corner}.rpt"):
+                print(f"failing {kind} {corner} {value:.2f} from {start} to {end}")
+
+    for text in problems:
+        print(f"FAIL {text}")
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,25 @@
+# Hook after the flow's final report. It writes the figures that
+# check_pnr.py judges, one name and value a line.
+
+# SLACK PER CORNER
+set summary [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+foreach corner $::env(CORNERS) {
+  puts $summary [format "setup_slack %s %.2f" $corner [worst_slack -max -corner $corner]]
+  puts $summary [format "hold_slack %s %.2f" $corner [worst_slack -min -corner $corner]]
+}
+
+# WIRING AND RULES
+# The router's own count is in 5_route_drc.rpt. The finished layout, with
+# fill, is checked again here.
+puts $summary "wiring_faults [check_wiring]"
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt
+close $summary
+
+# FAILING PATHS
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -slack_max 0 -group_path_count 200 \
+    -endpoint_path_count 1 -format summary > $::env(REPORTS_DIR)/6_failing_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -slack_max 0 -group_path_count 200 \
+    -endpoint_path_count 1 -format summary > $::env(REPORTS_DIR)/6_failing_hold_$corner.rpt
+}
+report_failing_paths -format tsv -file $::env(REPORTS_DIR)/6_failing_registers.tsv
