@@ -17,10 +17,8 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_128x64.lib \
 	$(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# With a halo of 2 um the macro placer packed the RAMs 2 um apart, and the
-# pins on their facing edges could not reach the power straps' layer
-# through that channel (598 violations left on M4 and M5). The halo of 5 um
-# leaves room for them.
+# The halo keeps 5 um routing channels between the RAMs, which the macro
+# placer otherwise packs 2 um apart.
 export MACRO_PLACE_HALO = 5 5
 
 # CORNERS
