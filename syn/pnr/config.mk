@@ -21,6 +21,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # placer otherwise packs 2 um apart.
 export MACRO_PLACE_HALO = 5 5
 
+# The router enters the register files' pins only from outside once their
+# footprint is obstructed on M4.
+export PRE_DETAIL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/cover_regfiles.tcl
+
 # CORNERS
 # Repair works on the slow corner, and the fast corner is timed beside it
 # for hold.
