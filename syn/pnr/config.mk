@@ -17,9 +17,9 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_128x64.lib \
 	$(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# The halo keeps 5 um routing channels between the RAMs, which the macro
-# placer otherwise packs 2 um apart.
-export MACRO_PLACE_HALO = 5 5
+# The halo keeps 10 um routing channels beside the RAMs. At 5 um the router
+# still drew metal past the pins of two register files.
+export MACRO_PLACE_HALO = 10 10
 
 # The router enters the register files' pins only from outside once their
 # footprint is obstructed on M4.
