@@ -7,6 +7,8 @@
 # exits 0 after an $error or a failed assertion, so any "%Error" line fails the run.
 # A run that prints "PYCHECK" has written +OUT_FILE for dv/tb/NAME/check.py,
 # which must then exist, exit 0 and print "TB PASS" as well.
+# Verilator builds count line, branch and cover-point coverage unless
+# COVERAGE=0, and each run writes its counts to BUILD_DIR/coverage.
 # A run named in dv/tb/NAME/known_failing.txt ("RUN_NAME reason" a line) is a
 # test that fails on a known issue: it still runs, and a failure is reported
 # as KNOWN-FAIL with its reason and counts neither as passed nor as failed.
@@ -14,14 +16,16 @@ set -u
 build=$1
 shift
 jobs=${JOBS:-$(nproc)}
-mkdir -p "$build/logs"
+mkdir -p "$build/logs" "$build/coverage"
+coverage_options=""
+[ "${COVERAGE:-1}" = 0 ] || coverage_options="--coverage-line --coverage-user"
 
 build_verilator() {
   local tb=$1 dir=$build/verilator/$1
   mkdir -p "$dir"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "$jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
-    -Mdir "$dir" -o sim ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
+    -Mdir "$dir" -o sim $coverage_options ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
 }
 
 run_one() {
@@ -29,7 +33,7 @@ run_one() {
   shift 4
   local log=$build/logs/$tb.$run.$sim.log rc
   local out=$build/logs/$tb.$run.$sim.out
-  rm -f "$out"
+  rm -f "$out" "$log.check" "$build/coverage/$tb.$run.dat"
   if [ "$sim" = poppy ]; then
     timeout 1500 poppy sim -Irtl -f dv/tb/"$tb"/files.f --top tb_"$tb" --seed "$seed" "$@" \
       +OUT_FILE="$out" >"$log" 2>&1
@@ -40,7 +44,8 @@ run_one() {
       return 1
     fi
     timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      +verilator+error+limit+1000 "$@" +OUT_FILE="$out" >"$log" 2>&1
+      +verilator+error+limit+1000 +verilator+coverage+file+"$build/coverage/$tb.$run.dat" \
+      "$@" +OUT_FILE="$out" >"$log" 2>&1
     rc=$?
     if [ $rc -eq 0 ] && grep -q '%Error' "$log"; then
       rc=1
