@@ -9,6 +9,7 @@
 # which must then exist, exit 0 and print "TB PASS" as well.
 # Verilator builds count line, branch and cover-point coverage unless
 # COVERAGE=0, and each run writes its counts to BUILD_DIR/coverage.
+# SIMULATORS="verilator" (or "poppy") runs one of the two only.
 # A run named in dv/tb/NAME/known_failing.txt ("RUN_NAME reason" a line) is a
 # test that fails on a known issue: it still runs, and a failure is reported
 # as KNOWN-FAIL with its reason and counts neither as passed nor as failed.
@@ -77,14 +78,14 @@ export -f run_one
 export build
 
 for tb in "$@"; do
-  build_verilator "$tb" &
+  case " ${SIMULATORS:-verilator} " in *" verilator "*) build_verilator "$tb" & ;; esac
 done
 
 # The simulator of record's runs go ahead while Verilator builds, and the
 # Verilator runs follow once every build has ended.
 list=$build/runs.list
 : >"$list"
-for sim in poppy verilator; do
+for sim in ${SIMULATORS:-poppy verilator}; do
   for tb in "$@"; do
     while read -r run seed args; do
       case "$run" in '' | '#'*) continue ;; esac
