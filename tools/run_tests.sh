@@ -95,9 +95,9 @@ for sim in ${SIMULATORS:-poppy verilator}; do
 done
 
 results=$build/results.txt
-grep '^poppy ' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$results"
+grep '^poppy ' "$list" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$results"
 wait
-grep '^verilator ' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee -a "$results"
+grep '^verilator ' "$list" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee -a "$results"
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
 known=$(grep -c '^KNOWN-FAIL' "$results")
