@@ -21,11 +21,16 @@ mkdir -p "$build/logs" "$build/coverage"
 coverage_options=""
 [ "${COVERAGE:-1}" = 0 ] || coverage_options="--coverage-line --coverage-user"
 
+# Verilator builds share the cores a few at a time, because the 64-channel
+# ones need several GB each. Those are started first, as they take longest.
+build_jobs=$((jobs < 4 ? jobs : 4))
+build_slots=$(((jobs + 3) / 4))
+
 build_verilator() {
   local tb=$1 dir=$build/verilator/$1
   mkdir -p "$dir"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
+    -j "$build_jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
     -Mdir "$dir" -o sim $coverage_options ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
 }
 
@@ -75,11 +80,15 @@ run_one() {
   fi
 }
 export -f run_one
-export build
 
-for tb in "$@"; do
-  case " ${SIMULATORS:-verilator} " in *" verilator "*) build_verilator "$tb" & ;; esac
-done
+export -f build_verilator
+export build build_jobs coverage_options
+case " ${SIMULATORS:-verilator} " in
+  *" verilator "*)
+    printf '%s\n' "$@" | awk '/64/ { print; next } { rest[++n] = $0 } END { for (i = 1; i <= n; i++) print rest[i] }' |
+      xargs -r -P "$build_slots" -I {} bash -c 'build_verilator {}' &
+    ;;
+esac
 
 # The simulator of record's runs go ahead while Verilator builds, and the
 # Verilator runs follow once every build has ended.
