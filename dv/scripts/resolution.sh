@@ -11,3 +11,4 @@ start=$(date +%s)
 echo "simulation took $(($(date +%s) - start)) s" | tee -a "$build/sim.log"
 grep -q "TB PASS" "$build/sim.log"
 /usr/bin/python3 dv/scripts/resolution_check.py "$build" | tee "$build/check.log"
+/usr/bin/python3 dv/scripts/resolution_offset.py "$build" | tee "$build/offset.log"
