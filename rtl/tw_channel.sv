@@ -2,20 +2,21 @@
 module tw_channel #(
     parameter int NUM_TAPS = tw_pkg::NUM_TAPS_MAX
 ) (
-    input  logic                                     i_clk_front,   // the channel's own gated clock
-    input  logic                                     i_clk_fifo,    // the group's gated clock
-    input  logic                                     i_rst_n,
-    input  logic            [   tw_pkg::STAMP_W-1:0] i_count,
-    input  logic            [          NUM_TAPS-1:0] i_snapshot,
-    input  tw_pkg::fe_cfg_t                          i_cfg,
-    output logic                                     o_head_valid,
-    output tw_pkg::fe_rec_t                          o_head,
-    input  logic                                     i_pop,
-    output logic            [tw_pkg::LOST_INC_W-1:0] o_drop_count,
-    output logic                                     o_tot_open,
-    output logic            [   tw_pkg::STAMP_W-1:0] o_tot_stamp,
-    output logic                                     o_enc_err,
-    output logic                                     o_front_busy
+    input logic i_clk_front,  // the channel's own gated clock
+    input logic i_clk_fifo,  // the group's gated clock
+    input logic i_rst_n,
+    input logic i_test_mode = 1'b0,  // opens the odd-half gate
+    input logic [tw_pkg::STAMP_W-1:0] i_count,
+    input logic [NUM_TAPS-1:0] i_snapshot,
+    input tw_pkg::fe_cfg_t i_cfg,
+    output logic o_head_valid,
+    output tw_pkg::fe_rec_t o_head,
+    input logic i_pop,
+    output logic [tw_pkg::LOST_INC_W-1:0] o_drop_count,
+    output logic o_tot_open,
+    output logic [tw_pkg::STAMP_W-1:0] o_tot_stamp,
+    output logic o_enc_err,
+    output logic o_front_busy
 );
 
   import tw_pkg::*;
@@ -27,17 +28,20 @@ module tw_channel #(
   logic fifo_empty;
   logic rec_drop;
   logic [LOST_INC_W-1:0] fifo_drop;
+  logic [ENC_LATENCY-1:0] enc_busy;
 
   // ENCODER
   tw_encoder #(
       .NUM_TAPS(NUM_TAPS)
   ) u_encoder (
-      .i_clk     (i_clk_front),
-      .i_rst_n   (i_rst_n),
-      .i_snapshot(i_snapshot),
-      .i_cfg     (i_cfg),
-      .o_enc     (enc),
-      .o_cfg     (enc_cfg)
+      .i_clk      (i_clk_front),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_snapshot (i_snapshot),
+      .i_cfg      (i_cfg),
+      .o_enc      (enc),
+      .o_cfg      (enc_cfg),
+      .o_busy     (enc_busy)
   );
 
   // EDGE ASSEMBLY
@@ -73,8 +77,22 @@ module tw_channel #(
   // LOST RECORDS
   assign o_drop_count = fifo_drop + LOST_INC_W'(rec_drop);
 
-  // Records or counts still leaving the front end
-  assign o_front_busy = (rec_valid != '0) || rec_drop || o_enc_err;
+  // IN FLIGHT
+  // The assembler's stages are followed by a shadow of the encoder output's
+  // transition flag. It only feeds the power controller's in-flight check,
+  // so synthesis removes it.
+  logic [ASM_LATENCY-1:0] assembler_busy_r;
+
+  always_ff @(posedge i_clk_front) begin
+    if (!i_rst_n) begin
+      assembler_busy_r <= '0;
+    end else if (assembler_busy_r != {assembler_busy_r[ASM_LATENCY-2:0], enc_busy[ENC_LATENCY-1]}) begin
+      assembler_busy_r <= {assembler_busy_r[ASM_LATENCY-2:0], enc_busy[ENC_LATENCY-1]};
+    end
+  end
+
+  assign o_front_busy = (enc_busy != '0) || (assembler_busy_r != '0) || (rec_valid != '0)
+      || rec_drop || o_enc_err;
 
   // ASSERTIONS
   a_pop_when_valid :

@@ -5,6 +5,7 @@ rtl/tw_sync.sv
 rtl/tw_ram_1rw.sv
 rtl/tw_ram_1r1w.sv
 rtl/tw_coarse_timer.sv
+rtl/tw_encoder_half.sv
 rtl/tw_encoder.sv
 rtl/tw_edge_assembler.sv
 rtl/tw_chan_fifo.sv

@@ -1,4 +1,6 @@
 rtl/tw_pkg.sv
+rtl/tw_clock_gate.sv
+rtl/tw_encoder_half.sv
 rtl/tw_encoder.sv
 dv/tb/encoder/tb_encoder_lane.sv
 dv/tb/encoder/tb_encoder.sv
