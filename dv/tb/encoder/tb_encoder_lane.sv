@@ -42,6 +42,10 @@ module tb_encoder_lane #(
   int seen_end_edge;
   int seen_held;
   int seen_held_switch;  // held line across a change of resolution or enable
+  int seen_to_full_closed;  // full resolution after the odd half's clock had closed
+  int seen_to_full_open;  // full resolution right after one half-resolution snapshot
+  int seen_to_half;  // half resolution right after a full-resolution snapshot
+  int quiet_odd_run;  // snapshots since the last enabled full-resolution one
 
   logic [NUM_TAPS-1:0] snapshot;
   fe_cfg_t cfg;
@@ -52,12 +56,14 @@ module tb_encoder_lane #(
   tw_encoder #(
       .NUM_TAPS(NUM_TAPS)
   ) dut (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_snapshot(snapshot),
-      .i_cfg     (cfg),
-      .o_enc     (enc),
-      .o_cfg     (cfg_out)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(1'b0),
+      .i_snapshot (snapshot),
+      .i_cfg      (cfg),
+      .o_enc      (enc),
+      .o_cfg      (cfg_out),
+      .o_busy     ()
   );
 
   // REFERENCE MODEL
@@ -357,6 +363,12 @@ module tb_encoder_lane #(
   task automatic apply(input line_t line, input bit known_valid, input enc_out_t known);
     enc_out_t model;
     @(negedge i_clk);
+    if (cfg.enable && plan.enable && cfg.res == RES_FULL && plan.res == RES_HALF) seen_to_half++;
+    if (plan.enable && plan.res == RES_FULL && quiet_odd_run > 0) begin
+      if (quiet_odd_run >= ENC_LATENCY) seen_to_full_closed++;
+      if (quiet_odd_run == 1) seen_to_full_open++;
+    end
+    quiet_odd_run = (plan.enable && plan.res == RES_FULL) ? 0 : quiet_odd_run + 1;
     last_line = line;
     snapshot = line;
     cfg = plan;
@@ -444,6 +456,44 @@ module tb_encoder_lane #(
       hold_line(pick(1, 3), 1'b0);
       plan.tdl_span = CODE_W'($urandom);
       hold_line(pick(1, 2), 1'b0);
+    end
+  endtask
+
+  // Switches resolution between consecutive snapshots in both directions,
+  // once with runs of half resolution long enough for the odd half's clock
+  // to close and once alternating every snapshot so that it stays open. The
+  // odd taps of a half-resolution snapshot are random, so a stale odd bank
+  // shows up in the next full-resolution result.
+  task automatic apply_any(input bit half);
+    int edges [3];
+    int count;
+    case (pick(
+        0, 3
+    ))
+      0: apply_free(random_segments());
+      1: apply_free(random_runs((pick(0, 1) == 1) ? 8 : 60));
+      default: begin
+        count = place_edges(pick(1, 3), half, pick(0, 1) == 1, edges);
+        apply_known(count, edges, 1'($urandom), BUBBLE_MAX);
+      end
+    endcase
+  endtask
+
+  task automatic run_switches();
+    plan.enable = 1'b1;
+    for (int n = 0; n < 32; n++) begin
+      for (int i = pick(1, 2 * ENC_LATENCY); i > 0; i--) begin
+        plan.res = RES_FULL;
+        apply_any(1'b0);
+      end
+      for (int i = (n % 2 == 0) ? pick(ENC_LATENCY, 2 * ENC_LATENCY) : 1; i > 0; i--) begin
+        plan.res = RES_HALF;
+        apply_any(1'b1);
+      end
+      for (int i = pick(2, 8); i > 0; i--) begin
+        plan.res = (i % 2 == 0) ? RES_FULL : RES_HALF;
+        apply_any(plan.res == RES_HALF);
+      end
     end
   endtask
 
@@ -548,6 +598,7 @@ module tb_encoder_lane #(
     o_errors = 0;
     serial = 0;
     history_count = 0;
+    quiet_odd_run = 0;
     armed = 0;
     cfg = '0;
     plan = '0;
@@ -561,6 +612,7 @@ module tb_encoder_lane #(
     run_directed(1'b0);
     run_directed(1'b1);
     run_held();
+    run_switches();
 
     for (int c = 0; c < cycles; c++) begin
       evolve_plan();
@@ -585,9 +637,10 @@ module tb_encoder_lane #(
     o_holes  = coverage_holes();
     o_checks = checks_enabled;
     $display(
-        "lane %0d: %0d enabled (%0d known, %0d half), %0d disabled, %0d after reset, err %0d, two %0d, more %0d, cross bubbles %0d, held %0d (%0d across a switch)",
+        "lane %0d: %0d enabled (%0d known, %0d half), %0d disabled, %0d after reset, err %0d, two %0d, more %0d, cross bubbles %0d, held %0d (%0d across a switch), to full %0d closed %0d open, to half %0d",
         NUM_TAPS, checks_enabled, checks_known, checks_half, checks_disabled, checks_after_reset,
-        seen_err, seen_two, seen_more, seen_cross_bubble, seen_held, seen_held_switch);
+        seen_err, seen_two, seen_more, seen_cross_bubble, seen_held, seen_held_switch,
+        seen_to_full_closed, seen_to_full_open, seen_to_half);
     o_done = 1'b1;
   end
 
@@ -674,6 +727,7 @@ module tb_encoder_lane #(
     if (seen_rise == 0 || seen_fall == 0) holes++;
     if (seen_end_edge == 0) holes++;
     if (seen_held == 0 || seen_held_switch == 0) holes++;
+    if (seen_to_full_closed == 0 || seen_to_full_open == 0 || seen_to_half == 0) holes++;
     if (NUM_SEGS >= 2 && seen_cross_bubble == 0) holes++;
     if (NUM_SEGS >= 3 && seen_two == 0) holes++;
     if (NUM_SEGS >= 5 && seen_more == 0) holes++;
