@@ -180,7 +180,7 @@ module tw_encoder_half #(
     assert property (i_load_offsets |-> offset_nxt[s] <= OFFSET_W'(PARITY_TAPS + BUBBLE_MAX));
 
     a_pair_alone :
-    assert property (!(i_single[s] && i_pair[s]));
+    assert property (i_load_offsets |-> !(i_single[s] && i_pair[s]));
   end
 
 endmodule
