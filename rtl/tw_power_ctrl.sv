@@ -2,27 +2,28 @@
 module tw_power_ctrl #(
     parameter int CHANNELS = tw_pkg::GROUP_CHANNELS
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_test_mode,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_test_mode,
     // active configuration
     // verilator lint_off UNUSEDSIGNAL
     // The enable field is replaced by each channel's own bit.
-    input tw_pkg::fe_cfg_t i_fe_cfg,
+    input  tw_pkg::fe_cfg_t                      i_fe_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [CHANNELS-1:0] i_ch_en,
-    input logic i_idle_gate,
-    input logic [tw_pkg::IDLE_W-1:0] i_idle_cycles,
+    input  logic            [      CHANNELS-1:0] i_ch_en,
+    input  logic                                 i_idle_gate,
+    input  logic            [tw_pkg::IDLE_W-1:0] i_idle_cycles,
     // front end
-    input logic [CHANNELS-1:0] i_activity,
-    output tw_pkg::fe_cfg_t [CHANNELS-1:0] o_fe_cfg,
-    input logic [CHANNELS-1:0] i_tot_open,
-    input logic [CHANNELS-1:0] i_front_busy,  // a stage holds a transition or a record
-    input logic i_group_busy,
+    input  logic            [      CHANNELS-1:0] i_activity,
+    output tw_pkg::fe_cfg_t [      CHANNELS-1:0] o_fe_cfg,
+    input  logic            [      CHANNELS-1:0] i_tot_open,
+    // a stage holds a transition or a record
+    input  logic            [      CHANNELS-1:0] i_front_busy,
+    input  logic                                 i_group_busy,
     // clocks and status
-    output logic [CHANNELS-1:0] o_channel_clk,
-    output logic o_group_clk,
-    output logic [CHANNELS-1:0] o_gated
+    output logic            [      CHANNELS-1:0] o_channel_clk,
+    output logic                                 o_group_clk,
+    output logic            [      CHANNELS-1:0] o_gated
 );
 
   import tw_pkg::*;
