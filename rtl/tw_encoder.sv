@@ -114,13 +114,6 @@ module tw_encoder #(
   logic [NUM_SEGS-1:0] left_level;
   logic [NUM_SEGS-1:0] single_event;
   logic [NUM_SEGS-1:0] pair_event;
-  // verilator lint_off UNUSEDSIGNAL
-  // The last segment has no neighbour to pair with, so its fills are unread.
-  logic [NUM_SEGS-1:0][PARITY_W-1:0] even_older;
-  logic [NUM_SEGS-1:0][PARITY_W-1:0] odd_older;
-  logic [NUM_SEGS-1:0][PARITY_W-1:0] even_spill;
-  logic [NUM_SEGS-1:0][PARITY_W-1:0] odd_spill;
-  // verilator lint_on UNUSEDSIGNAL
   logic load_offsets;
   logic [NUM_SEGS-1:0] first_hot;
   logic [NUM_SEGS-1:0] second_hot;
@@ -147,8 +140,6 @@ module tw_encoder #(
       .i_left_level  (left_level),
       .i_single      (single_event),
       .i_pair        (pair_event),
-      .o_older       (even_older),
-      .o_spill       (even_spill),
       .i_load_offsets(load_offsets),
       .i_first_hot   (first_hot),
       .i_second_hot  (second_hot),
@@ -175,8 +166,6 @@ module tw_encoder #(
       .i_left_level  (left_level),
       .i_single      (single_event),
       .i_pair        (pair_event),
-      .o_older       (odd_older),
-      .o_spill       (odd_spill),
       .i_load_offsets(load_offsets_odd),
       .i_first_hot   (first_hot),
       .i_second_hot  (second_hot),
@@ -204,16 +193,31 @@ module tw_encoder #(
   logic [NUM_SEGS-1:0] is_zero;
   logic [NUM_SEGS-1:0] is_one;
   logic [NUM_SEGS-1:0] is_partial;
+  // verilator lint_off UNUSEDSIGNAL
+  // A line of one segment has no pair, so its fill flags are unread.
+  logic [NUM_SEGS-1:0] few_ones;  // at most a bubble's worth of ones
+  logic [NUM_SEGS-1:0] few_zeros;  // at most a bubble's worth of zeros
+  // verilator lint_on UNUSEDSIGNAL
   logic [PARITY_W:0] first_ones;  // ones of segment 0
   logic [QUARTER_W:0] start_ones;  // ones in the lower half of segment 0
   logic start_level;
 
   for (genvar s = 0; s < NUM_SEGS; s++) begin : g_class
+    logic [FILL_W-1:0] ones_sum;
+
     assign half_seg[s] = half_copy_r[s/HALF_COPY_SEGS];
     assign is_zero[s] = (even_count[s] == '0) && (half_seg[s] || odd_count[s] == '0);
     assign is_one[s] = (even_count[s] == PARITY_W'(PARITY_TAPS))
         && (half_seg[s] || odd_count[s] == PARITY_W'(PARITY_TAPS));
     assign is_partial[s] = !is_zero[s] && !is_one[s];
+
+    // The merge limits apply to the whole segment, so the fill flags are
+    // taken from the sum of the halves, one for either tap-0 side level.
+    assign ones_sum = half_seg[s] ? FILL_W'(even_count[s])
+                                  : FILL_W'(even_count[s]) + FILL_W'(odd_count[s]);
+    assign few_ones[s] = ones_sum <= FILL_W'(BUBBLE_MAX);
+    assign few_zeros[s] = half_seg[s] ? (ones_sum >= FILL_W'(PARITY_TAPS - BUBBLE_MAX))
+                                      : (ones_sum >= FILL_W'(SEG_TAPS - BUBBLE_MAX));
   end
 
   // Tap 0 holds the level that fills the lower half of segment 0 more than
@@ -260,15 +264,13 @@ module tw_encoder #(
     assign single_event[s] = is_partial[s] && left_known[s] && single_right_known
         && (single_right_level != left_level[s]);
 
-    // A pair is a bubble across the boundary to the next segment. Its fill
-    // limits apply to the whole segment, so the halves' counts are added.
+    // A pair is a bubble across the boundary to the next segment.
     if (s == LAST_SEG) begin : g_no_pair
       assign pair_event[s] = 1'b0;
     end else begin : g_pair
       logic pair_right_known;
       logic pair_right_level;
-      logic [FILL_W-1:0] older_fill;  // taps at the far side level
-      logic [FILL_W-1:0] spill_fill;  // newer-level taps in the next segment
+      logic pair_fill_ok;
 
       if (s + 1 == LAST_SEG) begin : g_pair_end
         assign pair_right_known = 1'b1;
@@ -278,13 +280,10 @@ module tw_encoder #(
         assign pair_right_level = is_one[s+2];
       end
 
-      assign older_fill = half_seg[s] ? FILL_W'(even_older[s])
-                                      : FILL_W'(even_older[s]) + FILL_W'(odd_older[s]);
-      assign spill_fill = half_seg[s] ? FILL_W'(even_spill[s])
-                                      : FILL_W'(even_spill[s]) + FILL_W'(odd_spill[s]);
+      assign pair_fill_ok = left_level[s] ? (few_zeros[s] && few_ones[s+1])
+                                          : (few_ones[s] && few_zeros[s+1]);
       assign pair_event[s] = is_partial[s] && is_partial[s+1] && left_known[s] && pair_right_known
-          && (pair_right_level != left_level[s])
-          && (older_fill <= FILL_W'(BUBBLE_MAX)) && (spill_fill <= FILL_W'(BUBBLE_MAX));
+          && (pair_right_level != left_level[s]) && pair_fill_ok;
     end
 
     if (s == 0) begin : g_first_resolved

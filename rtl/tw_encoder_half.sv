@@ -17,8 +17,6 @@ module tw_encoder_half #(
     input logic [NUM_TAPS/tw_pkg::SEG_TAPS-1:0] i_left_level,
     input logic [NUM_TAPS/tw_pkg::SEG_TAPS-1:0] i_single,
     input logic [NUM_TAPS/tw_pkg::SEG_TAPS-1:0] i_pair,
-    output logic [NUM_TAPS/tw_pkg::SEG_TAPS-1:0][$clog2(tw_pkg::SEG_TAPS/2+1)-1:0] o_older,
-    output logic [NUM_TAPS/tw_pkg::SEG_TAPS-1:0][$clog2(tw_pkg::SEG_TAPS/2+1)-1:0] o_spill,
     input logic i_load_offsets,
     // stage 3
     input logic [NUM_TAPS/tw_pkg::SEG_TAPS-1:0] i_first_hot,
@@ -99,22 +97,20 @@ module tw_encoder_half #(
   logic [NUM_SEGS-1:0][OFFSET_W-1:0] offset_r;
 
   for (genvar s = 0; s < NUM_SEGS; s++) begin : g_offset
-    logic [PARITY_W-1:0] zeros;
+    logic [PARITY_W-1:0] spill;  // newer-level taps in the next segment
 
-    assign zeros = PARITY_W'(PARITY_TAPS) - count_r[s];
-    assign newer[s] = i_left_level[s] ? count_r[s] : zeros;
-    assign o_older[s] = i_left_level[s] ? zeros : count_r[s];
+    assign newer[s] = i_left_level[s] ? count_r[s] : PARITY_W'(PARITY_TAPS) - count_r[s];
 
     if (s == LAST_SEG) begin : g_no_spill
-      assign o_spill[s] = '0;
+      assign spill = '0;
     end else begin : g_spill
-      assign o_spill[s] = i_left_level[s] ? count_r[s+1] : PARITY_W'(PARITY_TAPS) - count_r[s+1];
+      assign spill = i_left_level[s] ? count_r[s+1] : PARITY_W'(PARITY_TAPS) - count_r[s+1];
     end
 
     always_comb begin
       offset_nxt[s] = '0;
       if (i_single[s]) offset_nxt[s] = OFFSET_W'(newer[s]);
-      if (i_pair[s]) offset_nxt[s] = OFFSET_W'(newer[s]) + OFFSET_W'(o_spill[s]);
+      if (i_pair[s]) offset_nxt[s] = OFFSET_W'(newer[s]) + OFFSET_W'(spill);
     end
   end
 
