@@ -26,6 +26,7 @@ module tw_edge_assembler #(
   localparam int AGE_W = TOT_CYC_W + 1;
   localparam int P0_NEAR_TAPS = 2;
   localparam logic [STAMP_W-1:0] STAMP_OFFSET = STAMP_W'(ENC_LATENCY + SNAP_TO_CYCLE);
+  localparam logic [STAMP_W-1:0] STAGE_C_OFFSET = STAMP_OFFSET + STAMP_W'(2);  // count to stage C stamp
   localparam logic signed [BOUND_W-1:0] TOL = BOUND_W'(IMAGE_TOL);
 
   typedef struct packed {
@@ -34,19 +35,39 @@ module tw_edge_assembler #(
     logic               late;
     logic [STAMP_W-1:0] stamp;
     logic [CODE_W-1:0]  code;
+    res_e               res;
   } new_edge_t;
 
   // STAGE A: INPUT REGISTER
+  // A snapshot is taken in only when it holds a transition, an error or a
+  // level change, or brings a new configuration. A quiet snapshot of the
+  // same configuration changes no state, so it leaves every register as it is.
   enc_out_t               enc_a;
   fe_cfg_t                cfg_a;
   logic     [STAMP_W-1:0] stamp_a;
+  logic                   load_a;
+  logic                   snap_valid_a;
+  logic                   prev_valid_a;  // the snapshot before this one was taken in
+
+  assign load_a = (i_enc.found != '0) || i_enc.more || i_enc.err || (i_enc.level != enc_a.level) ||
+      (i_cfg != cfg_a);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_valid_a <= 1'b0;
+      prev_valid_a <= 1'b0;
+    end else begin
+      snap_valid_a <= load_a;
+      prev_valid_a <= snap_valid_a;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enc_a   <= '0;
       cfg_a   <= '0;
       stamp_a <= '0;
-    end else begin
+    end else if (load_a) begin
       enc_a   <= i_enc;
       cfg_a   <= i_cfg;
       stamp_a <= i_count - STAMP_OFFSET;
@@ -64,6 +85,7 @@ module tw_edge_assembler #(
   logic                  cfg_seen_r;
   logic [    CODE_W-1:0] span_cfg_r;
   res_e                  res_cfg_r;
+  logic [           1:0] prev_count;  // new edges of the snapshot just before, if any
 
   // Span and P0 restart
   logic                  restart;
@@ -72,6 +94,7 @@ module tw_edge_assembler #(
   logic [    CODE_W-1:0] p0;
   logic                  p0_valid;
 
+  assign prev_count    = prev_valid_a ? prev_count_r : 2'd0;
   assign restart       = !cfg_seen_r || (cfg_a.tdl_span != span_cfg_r) || (cfg_a.res != res_cfg_r);
   assign span_measured = span_acc_r[SPAN_ACC_W-1:SPAN_FRAC];
   assign span          = restart ? cfg_a.tdl_span : span_measured;
@@ -86,7 +109,8 @@ module tw_edge_assembler #(
   // that the classification only compares. It still holds for the next
   // snapshot whenever that one has a previous edge to match: a lone image that
   // moves S or P0 leaves no new edge behind, and a TDL_SPAN or resolution
-  // change in the next snapshot takes the window from i_cfg instead.
+  // change in the next snapshot takes the window from i_cfg instead. A quiet
+  // snapshot in between clears the previous edges, so the window is unused.
   logic                      low_from_p0;
   logic                      high_from_p0;
   logic                      restart_next;
@@ -107,7 +131,7 @@ module tw_edge_assembler #(
     if (!i_rst_n) begin
       image_low_r  <= '{default: '0};
       image_high_r <= '{default: '0};
-    end else begin
+    end else if (snap_valid_a) begin
       for (int j = 0; j < 2; j++) begin
         image_low_r[j]  <= $signed({3'b000, enc_a.pos[j]}) + $signed({3'b000, low_base}) - TOL;
         image_high_r[j] <= $signed({3'b000, enc_a.pos[j]}) + $signed({3'b000, high_base}) + TOL;
@@ -124,7 +148,7 @@ module tw_edge_assembler #(
       position = $signed({3'b000, enc_a.pos[i]});
       match[i] = 1'b0;
       for (int j = 0; j < 2; j++) begin
-        if ((2'(j) < prev_count_r) && (position >= image_low_r[j]) &&
+        if ((2'(j) < prev_count) && (position >= image_low_r[j]) &&
             (position <= image_high_r[j])) begin
           match[i] = enc_a.found[i];
         end
@@ -143,7 +167,7 @@ module tw_edge_assembler #(
 
   assign visible = 2'(enc_a.found[0]) + 2'(enc_a.found[1]) + 2'(enc_a.more);
   assign matched = 2'(match[0]) + 2'(match[1]) + 2'(enc_a.more);
-  assign old_count = (matched < prev_count_r) ? matched : prev_count_r;
+  assign old_count = (matched < prev_count) ? matched : prev_count;
   assign new_by_match = visible - old_count;
   assign parity = enc_a.level ^ level_r;
 
@@ -174,7 +198,7 @@ module tw_edge_assembler #(
         end
         2'd1: new_count = 2'd1;
         2'd2: begin
-          new_count     = (prev_count_r > old_count) ? 2'd1 : 2'd2;
+          new_count     = (prev_count > old_count) ? 2'd1 : 2'd2;
           contradiction = 1'b1;
         end
         default: begin
@@ -197,6 +221,7 @@ module tw_edge_assembler #(
       candidate[i].late  = p0_valid && (enc_a.pos[i] >= p0);
       candidate[i].stamp = candidate[i].late ? stamp_a - 1'b1 : stamp_a;
       candidate[i].code  = candidate[i].late ? enc_a.pos[i] - p0 : enc_a.pos[i];
+      candidate[i].res   = cfg_a.res;
     end
   end
 
@@ -220,8 +245,9 @@ module tw_edge_assembler #(
   logic [SPAN_ACC_W-1:0] span_acc_nxt;
   logic [  P0_ACC_W-1:0] p0_acc_nxt;
 
-  assign lone_image = cfg_a.enable && history_r && !parity && enc_a.found[0] && !enc_a.found[1] &&
-      !enc_a.more && !enc_a.err && (prev_count_r == 2'd1) && (enc_a.pos[0] > prev_pos_r);
+  assign lone_image = snap_valid_a && cfg_a.enable && history_r && !parity && enc_a.found[0] &&
+      !enc_a.found[1] && !enc_a.more && !enc_a.err && (prev_count == 2'd1) &&
+      (enc_a.pos[0] > prev_pos_r);
   assign sample = enc_a.pos[0] - prev_pos_r;
   assign span_acc_nxt = span_acc_r - (span_acc_r >> SPAN_FRAC) + SPAN_ACC_W'(sample);
   assign p0_acc_nxt = p0_measured_r ? p0_acc_r - (p0_acc_r >> P0_FRAC) + P0_ACC_W'(sample) : {sample, 2'b10};
@@ -234,7 +260,7 @@ module tw_edge_assembler #(
       span_acc_r    <= '0;
       p0_acc_r      <= '0;
       p0_measured_r <= 1'b0;
-    end else begin
+    end else if (snap_valid_a) begin
       cfg_seen_r <= 1'b1;
       span_cfg_r <= cfg_a.tdl_span;
       res_cfg_r  <= cfg_a.res;
@@ -259,7 +285,7 @@ module tw_edge_assembler #(
       level_r      <= 1'b0;
       prev_count_r <= '0;
       prev_pos_r   <= '0;
-    end else begin
+    end else if (snap_valid_a) begin
       history_r    <= cfg_a.enable;
       level_r      <= enc_a.level;
       prev_count_r <= new_count;
@@ -269,8 +295,10 @@ module tw_edge_assembler #(
 
   // Stage B output register
   // The edge mode is decoded here so that the pairing stage starts from two
-  // flags instead of comparing the mode field on every path.
+  // flags instead of comparing the mode field on every path. The mode flags
+  // follow cfg_a, which only changes with a snapshot taken in.
   new_edge_t [          1:0] edge_b;
+  logic      [          1:0] edge_valid_b;
   logic                      err_b;
   logic                      tot_mode_b;
   logic                      pass_fall_b;  // falling edges leave as EDGE_TRAIL records
@@ -279,19 +307,33 @@ module tw_edge_assembler #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      edge_b      <= '0;
-      err_b       <= 1'b0;
+      edge_valid_b <= '0;
+      err_b        <= 1'b0;
+    end else begin
+      edge_valid_b <= {edge_nxt[1].valid, edge_nxt[0].valid} & {2{snap_valid_a}};
+      err_b        <= snap_valid_a && snap_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       tot_mode_b  <= 1'b0;
       pass_fall_b <= 1'b0;
       bypass_b    <= 1'b0;
       tot_max_b   <= '0;
-    end else begin
-      edge_b      <= edge_nxt;
-      err_b       <= snap_err;
+    end else if (snap_valid_a) begin
       tot_mode_b  <= cfg_a.enable && (cfg_a.edge_mode == EMODE_TOT);
       pass_fall_b <= (cfg_a.edge_mode == EMODE_LEAD_TRAIL);
       bypass_b    <= cfg_a.bypass;
       tot_max_b   <= cfg_a.tot_max;
+    end
+  end
+
+  // The edges load with every snapshot taken in, so that the enable comes
+  // from a register rather than from the classification.
+  always_ff @(posedge i_clk) begin
+    if (snap_valid_a) begin
+      edge_b <= edge_nxt;
     end
   end
 
@@ -300,29 +342,41 @@ module tw_edge_assembler #(
   // edges, so that every record and flag is a few gates from the registers.
   // It relies on two facts: a second edge comes only with a first one, and
   // after the first edge a pulse is open exactly when that edge rises.
+  // The pulse age is the count less a base taken when the pulse opens, so
+  // that no register counts while the line is quiet.
   logic                  open_r;
   new_edge_t             lead_r;
   logic                  lead_err_r;
-  logic      [AGE_W-1:0] age_r;  // nominal cycle of the next snapshot minus leading stamp
-  logic                  age_over_r;  // age_r is beyond TOT_MAX
-  logic                  late_over_r;  // age_r - 1 is beyond TOT_MAX, for a late trailing edge
+  logic      [AGE_W-1:0] age_base_r;  // leading stamp plus the count's lead on stage C
+  logic      [AGE_W-1:0] age;  // nominal cycle of the snapshot in stage C minus leading stamp
+  logic                  age_over_r;  // age is beyond TOT_MAX
+  logic                  late_over_r;  // age - 1 is beyond TOT_MAX, for a late trailing edge
   logic                  drop_fall_r;  // trailing edge of an overflowed pulse still to come
 
+  new_edge_t [      1:0] edge_c;
   logic      [      1:0] rising;
   logic      [      1:0] falling;
   logic      [AGE_W-1:0] tot_max;
   logic      [AGE_W-1:0] tot_max_next;  // TOT_MAX of the snapshot in stage B
 
-  assign rising[0]    = edge_b[0].valid && edge_b[0].rise;
-  assign rising[1]    = edge_b[1].valid && edge_b[1].rise;
-  assign falling[0]   = edge_b[0].valid && !edge_b[0].rise;
-  assign falling[1]   = edge_b[1].valid && !edge_b[1].rise;
+  always_comb begin
+    edge_c = edge_b;
+    for (int k = 0; k < 2; k++) begin
+      edge_c[k].valid = edge_valid_b[k];
+    end
+  end
+
+  assign age          = AGE_W'(i_count) - age_base_r;
+  assign rising[0]    = edge_c[0].valid && edge_c[0].rise;
+  assign rising[1]    = edge_c[1].valid && edge_c[1].rise;
+  assign falling[0]   = edge_c[0].valid && !edge_c[0].rise;
+  assign falling[1]   = edge_c[1].valid && !edge_c[1].rise;
   assign tot_max      = AGE_W'(tot_max_b);
   assign tot_max_next = AGE_W'(cfg_a.tot_max);
 
   function automatic fe_rec_t single_record(input logic rise, input logic [STAMP_W-1:0] stamp,
                                             input logic [CODE_W-1:0] code, input logic err,
-                                            input logic bypass);
+                                            input logic bypass, input res_e res);
     fe_rec_t record;
     record           = '0;
     record.edge_type = rise ? EDGE_LEAD : EDGE_TRAIL;
@@ -330,13 +384,14 @@ module tw_edge_assembler #(
     record.code      = code;
     record.enc_err   = err;
     record.bypass    = bypass;
+    record.res       = res;
     return record;
   endfunction
 
   function automatic fe_rec_t pulse_record(
       input logic [STAMP_W-1:0] stamp, input logic [CODE_W-1:0] code,
       input logic [TOT_CYC_W-1:0] width, input logic [CODE_W-1:0] trail_code, input logic overflow,
-      input logic err, input logic bypass);
+      input logic err, input logic bypass, input res_e res);
     fe_rec_t record;
     record            = '0;
     record.edge_type  = EDGE_TOT;
@@ -347,6 +402,7 @@ module tw_edge_assembler #(
     record.enc_err    = err;
     record.tot_ovf    = overflow;
     record.bypass     = bypass;
+    record.res        = res;
     return record;
   endfunction
 
@@ -358,9 +414,9 @@ module tw_edge_assembler #(
   logic      end_over;
   logic      open_nxt;
 
-  assign open_end = edge_b[1].valid ? edge_b[1].rise : edge_b[0].valid ? edge_b[0].rise : open_r;
+  assign open_end = edge_c[1].valid ? edge_c[1].rise : edge_c[0].valid ? edge_c[0].rise : open_r;
   assign fresh = rising[0] || rising[1];
-  assign lead_nxt = rising[1] ? edge_b[1] : rising[0] ? edge_b[0] : lead_r;
+  assign lead_nxt = rising[1] ? edge_c[1] : rising[0] ? edge_c[0] : lead_r;
   assign lead_err_nxt = fresh ? err_b : lead_err_r;
   assign end_over = fresh ? (lead_nxt.late && (tot_max == '0)) : age_over_r;
   assign open_nxt = tot_mode_b && open_end && !end_over;
@@ -374,14 +430,14 @@ module tw_edge_assembler #(
   logic          orphan;
   logic          drop_fall_nxt;
 
-  assign close_lead  = falling[0] && !(edge_b[0].late ? late_over_r : age_over_r);
-  assign fresh_width = edge_b[0].late && !edge_b[1].late;
+  assign close_lead  = falling[0] && !(edge_c[0].late ? late_over_r : age_over_r);
+  assign fresh_width = edge_c[0].late && !edge_c[1].late;
   assign close_fresh = falling[1] && !(fresh_width && (tot_max == '0));
 
   always_comb begin
     fe_rec_t lead_overflow;
-    lead_overflow =
-        pulse_record(lead_r.stamp, lead_r.code, tot_max_b, '0, 1'b1, lead_err_r | err_b, bypass_b);
+    lead_overflow = pulse_record(lead_r.stamp, lead_r.code, tot_max_b, '0, 1'b1, lead_err_r | err_b,
+                                 bypass_b, lead_r.res);
 
     // Leaving TOT mode or disable
     cand[0] = lead_overflow;
@@ -394,37 +450,50 @@ module tw_edge_assembler #(
         cand[1] = pulse_record(
           lead_r.stamp,
           lead_r.code,
-          TOT_CYC_W'(age_r - AGE_W'(edge_b[0].late)),
-          edge_b[0].code,
+          TOT_CYC_W'(age - AGE_W'(edge_c[0].late)),
+          edge_c[0].code,
           1'b0,
           lead_err_r | err_b,
-          bypass_b
+          bypass_b,
+          lead_r.res
         );
       end
-      cand[2] = pulse_record(edge_b[0].stamp, edge_b[0].code, tot_max_b, '0, 1'b1, err_b, bypass_b);
+      cand[2] = pulse_record(edge_c[0].stamp, edge_c[0].code, tot_max_b, '0, 1'b1, err_b, bypass_b,
+                             edge_c[0].res);
       if (close_fresh) begin
         cand[2] = pulse_record(
-          edge_b[0].stamp,
-          edge_b[0].code,
+          edge_c[0].stamp,
+          edge_c[0].code,
           TOT_CYC_W'(fresh_width),
-          edge_b[1].code,
+          edge_c[1].code,
           1'b0,
           err_b,
-          bypass_b
+          bypass_b,
+          edge_c[0].res
         );
       end
-      cand_valid[1] = edge_b[0].valid && open_r;
-      cand_valid[2] = edge_b[1].valid && rising[0];
+      cand_valid[1] = edge_c[0].valid && open_r;
+      cand_valid[2] = edge_c[1].valid && rising[0];
     end else begin
-      cand[1] = single_record(edge_b[0].rise, edge_b[0].stamp, edge_b[0].code, err_b, bypass_b);
-      cand[2] = single_record(edge_b[1].rise, edge_b[1].stamp, edge_b[1].code, err_b, bypass_b);
+      cand[1] = single_record(edge_c[0].rise, edge_c[0].stamp, edge_c[0].code, err_b, bypass_b,
+                              edge_c[0].res);
+      cand[2] = single_record(edge_c[1].rise, edge_c[1].stamp, edge_c[1].code, err_b, bypass_b,
+                              edge_c[1].res);
       cand_valid[1] = rising[0] || (falling[0] && pass_fall_b);
       cand_valid[2] = rising[1] || (falling[1] && pass_fall_b);
     end
 
     // Overflow of a pulse still open
-    cand[3] = pulse_record(lead_nxt.stamp, lead_nxt.code, tot_max_b, '0, 1'b1, lead_err_nxt | err_b,
-                           bypass_b);
+    cand[3] = pulse_record(
+      lead_nxt.stamp,
+      lead_nxt.code,
+      tot_max_b,
+      '0,
+      1'b1,
+      lead_err_nxt | err_b,
+      bypass_b,
+      lead_nxt.res
+    );
     cand_valid[3] = tot_mode_b && open_end && end_over;
   end
 
@@ -433,9 +502,9 @@ module tw_edge_assembler #(
 
   always_comb begin
     drop_fall_nxt = 1'b0;
-    if (!edge_b[0].valid) begin
+    if (!edge_c[0].valid) begin
       drop_fall_nxt = drop_fall_r;
-    end else if (!edge_b[1].valid) begin
+    end else if (!edge_c[1].valid) begin
       drop_fall_nxt = falling[0] && open_r && drop_fall_r;
     end
     drop_fall_nxt = tot_mode_b && (drop_fall_nxt || cand_valid[3]);
@@ -444,21 +513,22 @@ module tw_edge_assembler #(
   // Pulse age for the next snapshot
   // Both overflow flags are compared here against the TOT_MAX of the next
   // snapshot, so that stage C reads them from registers. The next age is
-  // age_r + 1, which is beyond TOT_MAX exactly when age_r is at least TOT_MAX,
-  // saturated ages included.
-  logic [AGE_W-1:0] age_nxt;
+  // age + 1, which is beyond TOT_MAX exactly when age is at least TOT_MAX.
+  // An open pulse closes by TOT_MAX + 1, so the age never wraps while it
+  // matters.
+  logic [AGE_W-1:0] age_base_nxt;
   logic             age_over_nxt;
   logic             late_over_nxt;
 
+  assign age_base_nxt = AGE_W'(lead_nxt.stamp + STAGE_C_OFFSET);
+
   always_comb begin
     if (fresh) begin
-      age_nxt       = lead_nxt.late ? AGE_W'(2) : AGE_W'(1);
       age_over_nxt  = lead_nxt.late ? (tot_max_next <= AGE_W'(1)) : (tot_max_next == '0);
       late_over_nxt = lead_nxt.late && (tot_max_next == '0);
     end else begin
-      age_nxt       = (&age_r) ? age_r : age_r + 1'b1;
-      age_over_nxt  = age_r >= tot_max_next;
-      late_over_nxt = age_r > tot_max_next;
+      age_over_nxt  = age >= tot_max_next;
+      late_over_nxt = age > tot_max_next;
     end
   end
 
@@ -493,15 +563,19 @@ module tw_edge_assembler #(
   logic [STAMP_W-1:0] tot_stamp_nxt;
 
   assign tot_open_nxt  = open_r || (tot_mode_b && fresh);
-  assign tot_stamp_nxt = open_r ? lead_r.stamp : rising[0] ? edge_b[0].stamp : edge_b[1].stamp;
+  assign tot_stamp_nxt = open_r ? lead_r.stamp : rising[0] ? edge_c[0].stamp : edge_c[1].stamp;
 
   // Stage C registers
+  // The leading edge is held from the snapshot that opens its pulse, and the
+  // TOT stamp loads only when it changes, so an open pulse loads nothing in
+  // a quiet cycle.
+  logic tot_stamp_load;
+
+  assign tot_stamp_load = tot_open_nxt && (!o_tot_open || (tot_stamp_nxt != o_tot_stamp));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r      <= 1'b0;
-      lead_r      <= '0;
-      lead_err_r  <= 1'b0;
-      age_r       <= '0;
       age_over_r  <= 1'b0;
       late_over_r <= 1'b0;
       drop_fall_r <= 1'b0;
@@ -517,12 +591,21 @@ module tw_edge_assembler #(
       o_rec_drop  <= rec_drop_nxt;
       o_tot_open  <= tot_open_nxt;
       if (open_nxt) begin
-        lead_r      <= lead_nxt;
-        lead_err_r  <= lead_err_nxt;
-        age_r       <= age_nxt;
         age_over_r  <= age_over_nxt;
         late_over_r <= late_over_nxt;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_r     <= '0;
+      lead_err_r <= 1'b0;
+      age_base_r <= '0;
+    end else if (open_nxt && fresh) begin
+      lead_r     <= lead_nxt;
+      lead_err_r <= lead_err_nxt;
+      age_base_r <= age_base_nxt;
     end
   end
 
@@ -533,7 +616,7 @@ module tw_edge_assembler #(
     if (rec_valid_nxt[1]) begin
       o_rec[1] <= rec_nxt[1];
     end
-    if (tot_open_nxt) begin
+    if (tot_stamp_load) begin
       o_tot_stamp <= tot_stamp_nxt;
     end
   end
@@ -567,7 +650,7 @@ module tw_edge_assembler #(
   assert property (p_lone_image_leaves_no_edge);
 
   property p_restart_foreseen;
-    @(posedge i_clk) disable iff (!i_rst_n) (prev_count_r != 2'd0) |-> (restart == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) snap_valid_a && (prev_count != 2'd0) |-> (restart == $past(
         restart_next
     ));
   endproperty
@@ -633,6 +716,14 @@ module tw_edge_assembler #(
   endproperty
   a_drop_with_full_ports :
   assert property (p_drop_with_full_ports);
+
+  // The pulse age is kept in AGE_W bits of the count, which holds while an
+  // open pulse closes by TOT_MAX + 1.
+  property p_open_pulse_age_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) open_r |-> (age <= AGE_W'(TOT_MAX_LIMIT + 1));
+  endproperty
+  a_open_pulse_age_bounded :
+  assert property (p_open_pulse_age_bounded);
 
   property p_open_pulse_not_dropped;
     @(posedge i_clk) disable iff (!i_rst_n) open_r |-> !drop_fall_r;

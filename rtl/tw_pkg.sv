@@ -149,7 +149,8 @@ package tw_pkg;
   } enc_out_t;
 
   // FRONT-END RECORD
-  // One edge or one TOT pair. For TOT the stamp and code are the leading edge.
+  // One edge or one TOT pair. For TOT the stamp, code and resolution are the
+  // leading edge's.
   typedef struct packed {
     edge_e edge_type;
     logic [STAMP_W-1:0] stamp;
@@ -159,6 +160,7 @@ package tw_pkg;
     logic enc_err;
     logic tot_ovf;
     logic bypass;
+    res_e res;  // resolution the codes were captured at
   } fe_rec_t;
 
   typedef struct packed {

@@ -56,6 +56,7 @@ module tb_edge_assembler;
   // image distance S differs from the period length from tap 0 by several taps.
   real bin_ps[  NUM_TAPS];
   real cum_ps[NUM_TAPS+1];
+  int  period_taps;  // taps in one period when set, else the mean bin decides
 
   task automatic build_line();
     real wide_total;
@@ -79,6 +80,13 @@ module tb_edge_assembler;
     end
     cum_ps[0] = 0.0;
     for (int i = 0; i < NUM_TAPS; i++) cum_ps[i+1] = cum_ps[i] + bin_ps[i];
+
+    // Shorter line: one period ends in the middle of tap period_taps
+    if (period_taps > 0) begin
+      scale = PERIOD_PS / (cum_ps[period_taps] + 0.5 * bin_ps[period_taps]);
+      foreach (bin_ps[i]) bin_ps[i] = bin_ps[i] * scale;
+      for (int i = 0; i < NUM_TAPS; i++) cum_ps[i+1] = cum_ps[i] + bin_ps[i];
+    end
   endtask
 
   // Taps that have switched after the edge travelled this long
@@ -149,6 +157,10 @@ module tb_edge_assembler;
   int                    lost_expected;  // records the model finds no port for
   int                    lost_seen;
   int                    crowded_seen;  // snapshots with more than two new edges
+  int                    code_low;  // records with codes in [code_low, code_high] are counted
+  int                    code_high;
+  int                    codes_in_range;
+  int                    lead_records;
 
   // TRAFFIC CONTROL
   int                    err_rate;  // one encoder error per this many snapshots, 0 for none
@@ -167,6 +179,7 @@ module tb_edge_assembler;
   logic    [STAMP_W-1:0] lead_stamp;
   logic    [ CODE_W-1:0] lead_code;
   bit                    lead_err;
+  res_e                  lead_res;
   real                   lead_t;
   bit                    drop_fall;
 
@@ -310,6 +323,7 @@ module tb_edge_assembler;
         exp_record_t item = edge_list[k];
         item.rec.enc_err = snap_err;
         item.rec.bypass  = cfg_now.bypass;
+        item.rec.res     = cfg_now.res;
         if (cfg_now.edge_mode != EMODE_TOT) begin
           item.rec.edge_type = rises[k] ? EDGE_LEAD : EDGE_TRAIL;
           if (rises[k] || cfg_now.edge_mode == EMODE_LEAD_TRAIL) cand.push_back(item);
@@ -319,6 +333,7 @@ module tb_edge_assembler;
           lead_stamp = item.rec.stamp;
           lead_code = item.rec.code;
           lead_err = snap_err;
+          lead_res = cfg_now.res;
           lead_t = item.t_lead;
           drop_fall = 1'b0;
         end else if (pulse_open) begin
@@ -336,6 +351,7 @@ module tb_edge_assembler;
             pulse.rec.trail_code = item.rec.code;
             pulse.rec.enc_err = lead_err | snap_err;
             pulse.rec.bypass = cfg_now.bypass;
+            pulse.rec.res = lead_res;
             pulse.t_lead = lead_t;
             pulse.t_trail = item.t_lead;
             cand.push_back(pulse);
@@ -403,6 +419,7 @@ module tb_edge_assembler;
     pulse.rec.tot_ovf = 1'b1;
     pulse.rec.enc_err = lead_err | snap_err;
     pulse.rec.bypass = cfg_now.bypass;
+    pulse.rec.res = lead_res;
     pulse.t_lead = lead_t;
     pulse.t_trail = -1.0;
     overflows_seen++;
@@ -438,16 +455,18 @@ module tb_edge_assembler;
     for (int k = 0; k < n && k < 2; k++) begin
       if (rec_valid[k] && rec[k] != want.recs[k].rec) begin
         $error(
-            "cycle %0d slot %0d: got type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b, expected type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b",
+            "cycle %0d slot %0d: got type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b res %0d, expected type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b res %0d",
             abs_cycle, k, rec[k].edge_type, rec[k].stamp, rec[k].code, rec[k].tot_cycles,
-            rec[k].trail_code, rec[k].enc_err, rec[k].tot_ovf, rec[k].bypass,
+            rec[k].trail_code, rec[k].enc_err, rec[k].tot_ovf, rec[k].bypass, rec[k].res,
             want.recs[k].rec.edge_type, want.recs[k].rec.stamp, want.recs[k].rec.code,
             want.recs[k].rec.tot_cycles, want.recs[k].rec.trail_code, want.recs[k].rec.enc_err,
-            want.recs[k].rec.tot_ovf, want.recs[k].rec.bypass);
+            want.recs[k].rec.tot_ovf, want.recs[k].rec.bypass, want.recs[k].rec.res);
         errors++;
       end else if (rec_valid[k]) begin
         real error_ps;
         records_seen++;
+        if (int'(rec[k].code) >= code_low && int'(rec[k].code) <= code_high) codes_in_range++;
+        if (rec[k].edge_type == EDGE_LEAD) lead_records++;
         error_ps = record_time(rec[k].stamp, rec[k].code) - want.recs[k].t_lead;
         if (error_ps > FOLD_LIMIT_PS || error_ps < -FOLD_LIMIT_PS) begin
           $error("cycle %0d slot %0d: reported time off by %0.1f ps (fold)", abs_cycle, k,
@@ -800,6 +819,61 @@ module tb_edge_assembler;
     random_traffic = 1'b0;
   endtask
 
+  // SPAN MISMATCH AND QUIET SNAPSHOTS
+  // TDL_SPAN is left at 300 on a line of 306 taps a period. Lone images at
+  // tap 307 make no record but must still move P0, or edges at codes 300 to
+  // 305 are corrected as late by six taps. In LEAD mode the falling edges
+  // make no record but must still move the line level, or the next rising
+  // edge is taken for an image.
+  task automatic span_mismatch();
+    int lead_before;
+    int rising;
+
+    cfg_now.edge_mode = EMODE_LEAD_TRAIL;
+    cfg_now.tdl_span  = 9'd300;
+    idle(6);
+    train_p0(8);
+    if (!p0_measured || (p0_acc >> 2) < 304) begin
+      $fatal(1, "model P0 %0d after training, expected about 306", p0_acc >> 2);
+    end
+
+    code_low = 300;
+    code_high = 305;
+    codes_in_range = 0;
+    for (int tap = code_low; tap <= code_high; tap++) begin
+      add_edge_at_tap(next_snap() + 1, tap, 1'b0);
+      idle(6);
+    end
+    idle(4);
+    if (codes_in_range != code_high - code_low + 1) begin
+      $error("%0d records with codes %0d to %0d, expected %0d", codes_in_range, code_low,
+             code_high, code_high - code_low + 1);
+      errors++;
+    end
+    code_low = NUM_TAPS;
+
+    // Metastable edges near tap 0, first seen beyond P0 and corrected
+    for (int k = 0; k < 4; k++) begin
+      add_edge_at_tap(next_snap() + 1, 1 + (k % 2), 1'b1);
+      idle(6);
+    end
+
+    cfg_now.edge_mode = EMODE_LEAD;
+    idle(6);
+    lead_before = lead_records;
+    rising = 0;
+    for (int k = 0; k < 16; k++) begin
+      if (!last_level) rising++;
+      add_edge_at_tap(next_snap() + 1, 40 + 13 * k, 1'b0);
+      idle(5);
+    end
+    idle(4);
+    if (lead_records - lead_before != rising) begin
+      $error("%0d LEAD records for %0d rising edges", lead_records - lead_before, rising);
+      errors++;
+    end
+  endtask
+
   // MORE THAN TWO NEW EDGES
   // Each crowd lands in one snapshot after a quiet stretch, so that the
   // previous snapshot has no new edge. A crowd right behind an edge is left
@@ -889,6 +963,12 @@ module tb_edge_assembler;
     lost_seen = 0;
     crowded_seen = 0;
     crowds_placed = 0;
+    code_low = NUM_TAPS;
+    code_high = 0;
+    codes_in_range = 0;
+    lead_records = 0;
+    period_taps = 0;
+    void'($value$plusargs("period_taps=%d", period_taps));
     abs_cycle = 0;
     reset_cycle = 0;
     count_expect = 0;
@@ -925,6 +1005,8 @@ module tb_edge_assembler;
     idle(12);
     if (test_name == "directed") begin
       directed();
+    end else if (test_name == "span_mismatch") begin
+      span_mismatch();
     end else if (test_name == "crowded") begin
       crowded(cycles / 100);
     end else begin
