@@ -557,6 +557,12 @@ captured while CAL_CTRL.mode was BYPASS, which can still be queued when
 calibration is switched back on. In half resolution only even codes occur,
 so the odd bins stay empty and the formula needs no change.
 
+Every record carries the MODE.res of its snapshot (for a TOT hit, that of
+its leading edge), and a code is counted only when this resolution equals
+the active MODE.res. A code captured before a resolution change is thus
+never counted by a collection that starts after the change, however long
+it waits in its FIFO.
+
 Engine states
 ~~~~~~~~~~~~~
 
@@ -584,8 +590,9 @@ describe the current cycle.
      - the table is built into the spare and swapped in
 
 A code is counted exactly when, in the cycle it is read at the lookup, the
-state is COLLECT, the code belongs to CAL_STAT.channel, and fewer than 2^N
-codes have been counted in this collection. N is the hits_log2 value of
+state is COLLECT, the code belongs to CAL_STAT.channel, it was captured at
+the active resolution, and fewer than 2^N codes have been counted in this
+collection. N is the hits_log2 value of
 the cycle before the first COLLECT cycle, so a change of hits_log2 applies
 to the next collection. The cycle that counts the 2^N-th code is the last
 COLLECT cycle, and BUILD follows.
@@ -661,9 +668,14 @@ BYPASS continues the rotation after the previous channel.
 
 A hit captured before a resolution change can still wait in its channel
 FIFO when the new collection starts, if the stream has been stalled for
-longer than the clearing pass, and its code is then sampled.
+longer than the clearing pass. Its resolution differs from the active one,
+so its code is not counted. A change back to the first resolution within
+the FIFO age limit lets such a code count again, which is harmless because
+it was captured on the same line at the same resolution.
 
-At the ports of the engine (``tw_cd_engine``), ``o_abandon`` is high in the
+At the ports of the engine (``tw_cd_engine``), ``i_snoop_res`` carries the
+resolution of each sampled code and is compared with ``i_res`` of the cycle
+before. ``o_abandon`` is high in the
 first CLEAR cycle after an abandon, ``o_invalidate`` in the cycle after
 ``i_res`` changes, and ``o_swap`` with ``o_table_swap`` in the cycle after
 the last write. While ``i_spare_ready`` is low the build pass holds and

@@ -18,6 +18,7 @@ module tw_cd_engine
     input logic [NUM_GROUPS-1:0] i_snoop_valid,
     input logic [NUM_GROUPS-1:0][CHAN_W-1:0] i_snoop_channel,
     input logic [NUM_GROUPS-1:0][CODE_W-1:0] i_snoop_code,
+    input res_e [NUM_GROUPS-1:0] i_snoop_res,  // resolution the code was captured at
     // table store engine port
     output logic o_wr_en,
     output logic [TABLE_ADDR_W-1:0] o_wr_addr,
@@ -207,7 +208,11 @@ module tw_cd_engine
     assign snoop_group = '0;
   end
 
+  // A code captured before a resolution change can still wait in its FIFO
+  // after the clearing pass, so only codes of the collection's resolution
+  // are taken.
   assign take = (state_r == CAL_COLLECT) && i_snoop_valid[snoop_group] &&
+      (i_snoop_res[snoop_group] == res_r) &&
       (i_snoop_channel[snoop_group] == channel_r);
   assign take_code = i_snoop_code[snoop_group];
 

@@ -38,7 +38,8 @@ module tw_group #(
     // code-density engine
     output logic                                             o_snoop_valid,
     output logic              [          tw_pkg::CHAN_W-1:0] o_snoop_channel,
-    output logic              [          tw_pkg::CODE_W-1:0] o_snoop_code
+    output logic              [          tw_pkg::CODE_W-1:0] o_snoop_code,
+    output tw_pkg::res_e                                     o_snoop_res
 );
 
   import tw_pkg::*;
@@ -201,7 +202,8 @@ module tw_group #(
       .o_busy         (lookup_busy),
       .o_snoop_valid  (o_snoop_valid),
       .o_snoop_channel(o_snoop_channel),
-      .o_snoop_code   (o_snoop_code)
+      .o_snoop_code   (o_snoop_code),
+      .o_snoop_res    (o_snoop_res)
   );
 
   // SPAN COMPLETION

@@ -17,7 +17,8 @@ module tw_lookup
     output logic                    o_busy,
     output logic                    o_snoop_valid,
     output logic      [ CHAN_W-1:0] o_snoop_channel,
-    output logic      [ CODE_W-1:0] o_snoop_code
+    output logic      [ CODE_W-1:0] o_snoop_code,
+    output res_e                    o_snoop_res
 );
 
   // Slot 0 issues the table read, slot TBL_LATENCY meets its response and
@@ -119,6 +120,7 @@ module tw_lookup
   assign o_snoop_valid = o_req.valid && !req_r.rec.rec.enc_err && !req_r.rec.rec.bypass;
   assign o_snoop_channel = o_req.channel;
   assign o_snoop_code = o_req.code;
+  assign o_snoop_res = req_r.rec.rec.res;
 
   // DELAY TO THE RESPONSE
   always_ff @(posedge i_clk) begin

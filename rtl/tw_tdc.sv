@@ -157,6 +157,7 @@ module tw_tdc #(
   logic [NUM_GROUPS-1:0] snoop_valid;
   logic [NUM_GROUPS-1:0][CHAN_W-1:0] snoop_channel;
   logic [NUM_GROUPS-1:0][CODE_W-1:0] snoop_code;
+  res_e [NUM_GROUPS-1:0] snoop_res;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int FIRST = group * GROUP_SIZE;
@@ -194,7 +195,8 @@ module tw_tdc #(
         .o_gated        (gated[FIRST+:GROUP_SIZE]),
         .o_snoop_valid  (snoop_valid[group]),
         .o_snoop_channel(snoop_channel[group]),
-        .o_snoop_code   (snoop_code[group])
+        .o_snoop_code   (snoop_code[group]),
+        .o_snoop_res    (snoop_res[group])
     );
   end
 
@@ -222,6 +224,7 @@ module tw_tdc #(
       .i_snoop_valid  (snoop_valid),
       .i_snoop_channel(snoop_channel),
       .i_snoop_code   (snoop_code),
+      .i_snoop_res    (snoop_res),
       .o_wr_en        (cal_wr_en),
       .o_wr_addr      (cal_wr_addr),
       .o_wr_data      (cal_wr_data),

@@ -47,6 +47,7 @@ module tb_cd_engine #(
   logic [NUM_GROUPS-1:0] snoop_valid;
   logic [NUM_GROUPS-1:0][CHAN_W-1:0] snoop_channel;
   logic [NUM_GROUPS-1:0][CODE_W-1:0] snoop_code;
+  res_e [NUM_GROUPS-1:0] snoop_res;
   logic wr_en;
   logic [TABLE_ADDR_W-1:0] wr_addr;
   logic [TABLE_DATA_W-1:0] wr_data;
@@ -74,6 +75,7 @@ module tb_cd_engine #(
       .i_snoop_valid  (snoop_valid),
       .i_snoop_channel(snoop_channel),
       .i_snoop_code   (snoop_code),
+      .i_snoop_res    (snoop_res),
       .o_wr_en        (wr_en),
       .o_wr_addr      (wr_addr),
       .o_wr_data      (wr_data),
@@ -116,6 +118,8 @@ module tb_cd_engine #(
   int min_abandons = 0;
   int min_equal_pairs = 0;
   int min_build_waits = 0;
+  int stale_pct = 0;  // target codes tagged with the other resolution
+  int min_stale = 0;
   longint min_largest_bin = 0;  // a full bin needs HIST_W bits at N 26
   longint max_cycles = 4000000;
 
@@ -148,6 +152,8 @@ module tb_cd_engine #(
     void'($value$plusargs("min_abandons=%d", min_abandons));
     void'($value$plusargs("min_equal_pairs=%d", min_equal_pairs));
     void'($value$plusargs("min_build_waits=%d", min_build_waits));
+    void'($value$plusargs("stale=%d", stale_pct));
+    void'($value$plusargs("min_stale=%d", min_stale));
     void'($value$plusargs("min_largest_bin=%d", min_largest_bin));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     case (dist_name)
@@ -249,6 +255,7 @@ module tb_cd_engine #(
   int unsigned builds_seen = 0;
   int unsigned codes_counted = 0;
   int unsigned codes_refused = 0;
+  int unsigned codes_stale = 0;
   int unsigned clamped_low = 0;
   int unsigned clamped_high = 0;
   int unsigned resets_done = 0;
@@ -611,7 +618,9 @@ module tb_cd_engine #(
         fail($sformatf("channel changed to %0d during %s", channel, episode_text()));
       end
       g = group_of(ep_channel);
-      if (snoop_valid[g] && int'(snoop_channel[g]) == ep_channel) begin
+      if (snoop_valid[g] && int'(snoop_channel[g]) == ep_channel && snoop_res[g] != res) begin
+        codes_stale++;
+      end else if (snoop_valid[g] && int'(snoop_channel[g]) == ep_channel) begin
         if (ep_count < ep_target) begin
           ep_count++;
           hist[snoop_code[g]]++;
@@ -839,6 +848,7 @@ module tb_cd_engine #(
     logic [NUM_GROUPS-1:0] valid_next;
     logic [NUM_GROUPS-1:0][CHAN_W-1:0] channel_next;
     logic [NUM_GROUPS-1:0][CODE_W-1:0] code_next;
+    res_e [NUM_GROUPS-1:0] res_next;
     int target;
     int target_group;
     int other;
@@ -851,11 +861,17 @@ module tb_cd_engine #(
       valid_next[i] = 1'b0;
       channel_next[i] = CHAN_W'(junk >> i);
       code_next[i] = CODE_W'(junk >> (i + CHAN_W));
+      res_next[i] = res;
     end
     if (traffic_on) begin
       target = int'(channel) % NUM_CHANNELS;
       target_group = group_of(target);
-      if (!silent[target] && burst_left > 0) begin
+      if (!silent[target] && stale_pct > 0 && $urandom % 100 < stale_pct) begin
+        valid_next[target_group] = 1'b1;
+        channel_next[target_group] = CHAN_W'(target);
+        code_next[target_group] = CODE_W'($urandom % NUM_TAPS);
+        res_next[target_group] = (res == RES_FULL) ? RES_HALF : RES_FULL;
+      end else if (!silent[target] && burst_left > 0) begin
         valid_next[target_group] = 1'b1;
         channel_next[target_group] = CHAN_W'(target);
         code_next[target_group] = CODE_W'(burst_code);
@@ -877,6 +893,7 @@ module tb_cd_engine #(
             valid_next[i] = 1'b1;
             channel_next[i] = CHAN_W'(other);
             code_next[i] = CODE_W'(noise_code());
+            res_next[i] = res_e'($urandom % 2);
           end
         end
       end
@@ -890,6 +907,7 @@ module tb_cd_engine #(
     snoop_valid   <= valid_next;
     snoop_channel <= channel_next;
     snoop_code    <= code_next;
+    snoop_res     <= res_next;
   endtask
 
   // SEQUENCE HELPERS
@@ -1136,6 +1154,19 @@ module tb_cd_engine #(
     end
   endtask
 
+  // Each resolution change is made in mid-collection. Codes of the old
+  // resolution keep arriving through the clearing pass and the collections
+  // after it, and the model counts none of them.
+  task automatic run_stale();
+    for (int k = 0; k < repeats; k++) begin
+      wait_mid_collection();
+      res <= (res == RES_FULL) ? RES_HALF : RES_FULL;
+      do @(posedge clk); while (state != STATE_CLEAR);
+      do @(posedge clk); while (state != STATE_COLLECT);
+      wait_swaps(2);
+    end
+  endtask
+
   // FROZEN, BYPASS and no enabled channel keep the engine IDLE. Then the
   // rotation starts at the last channel and wraps.
   task automatic run_modes();
@@ -1215,6 +1246,7 @@ module tb_cd_engine #(
       "abandon": run_abandons();
       "reset":   run_resets();
       "modes":   run_modes();
+      "stale":   run_stale();
       default:   run_random();
     endcase
     repeat (20) @(posedge clk);
@@ -1227,7 +1259,8 @@ module tb_cd_engine #(
              invalidates_seen, invalidates_after_reset, resets_done, clamped_low, clamped_high);
     $display("equal codes counted back to back %0d, BUILD cycles waiting for the spare %0d",
              equal_pairs, build_waits);
-    $display("largest bin at a build %0d", largest_bin);
+    $display("largest bin at a build %0d, codes of the other resolution offered %0d", largest_bin,
+             codes_stale);
     for (int n = HITS_LOG2_MIN; n <= HITS_LOG2_MAX; n++) begin
       if (n_built[n] != 0) $display("tables at N %0d: %0d", n, n_built[n]);
     end
@@ -1244,6 +1277,10 @@ module tb_cd_engine #(
     end
     if (largest_bin < min_largest_bin) begin
       fail($sformatf("largest bin %0d, expected at least %0d", largest_bin, min_largest_bin));
+    end
+    if (codes_stale < min_stale) begin
+      fail($sformatf("%0d codes of the other resolution, expected at least %0d", codes_stale,
+                     min_stale));
     end
     if (build_waits < min_build_waits) begin
       fail($sformatf(

@@ -58,6 +58,7 @@ module tb_table_store #(
   logic [NUM_GROUPS-1:0] snoop_valid;
   logic [NUM_GROUPS-1:0][CHAN_W-1:0] snoop_channel;
   logic [NUM_GROUPS-1:0][CODE_W-1:0] snoop_code;
+  res_e [NUM_GROUPS-1:0] snoop_res;
 
   tw_table_store #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -93,7 +94,8 @@ module tb_table_store #(
         .o_busy         (busy[g]),
         .o_snoop_valid  (snoop_valid[g]),
         .o_snoop_channel(snoop_channel[g]),
-        .o_snoop_code   (snoop_code[g])
+        .o_snoop_code   (snoop_code[g]),
+        .o_snoop_res    (snoop_res[g])
     );
   end
 
@@ -256,6 +258,7 @@ module tb_table_store #(
       end
       r.rec.enc_err = ($urandom % 100 < err_pct);
       r.rec.bypass  = ($urandom % 100 < bypass_pct);
+      r.rec.res     = res_e'($urandom % 2);
     end
     r.rec.stamp = count - STAMP_W'($urandom % MAX_AGE);
     return r;
@@ -462,7 +465,8 @@ module tb_table_store #(
     end
     if ((snoop_valid[g] !== snoop_expected) ||
         (snoop_expected && ((snoop_channel[g] !== req[g].channel) ||
-                            (snoop_code[g] !== req[g].code)))) begin
+                            (snoop_code[g] !== req[g].code) ||
+                            (snoop_res[g] !== snoop_rec.rec.res)))) begin
       fail($sformatf(
            "group %0d snoop %b, expected %b for the table read", g, snoop_valid[g], snoop_expected
            ));
