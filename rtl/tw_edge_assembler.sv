@@ -42,15 +42,20 @@ module tw_edge_assembler #(
   // A snapshot is taken in only when it holds a transition, an error or a
   // level change, or brings a new configuration. A quiet snapshot of the
   // same configuration changes no state, so it leaves every register as it is.
+  // The configuration is compared with the copies kept in stage B rather than
+  // with cfg_a, because synthesis drops an enable that only guards against
+  // loading the value already held. The snapshot after a change is then taken
+  // in as well.
   enc_out_t               enc_a;
   fe_cfg_t                cfg_a;
   logic     [STAMP_W-1:0] stamp_a;
+  fe_cfg_t                cfg_taken;  // configuration of the last snapshot through stage B
   logic                   load_a;
   logic                   snap_valid_a;
   logic                   prev_valid_a;  // the snapshot before this one was taken in
 
   assign load_a = (i_enc.found != '0) || i_enc.more || i_enc.err || (i_enc.level != enc_a.level) ||
-      (i_cfg != cfg_a);
+      (i_cfg != cfg_taken);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,13 +302,14 @@ module tw_edge_assembler #(
   // The edge mode is decoded here so that the pairing stage starts from two
   // flags instead of comparing the mode field on every path. The mode flags
   // follow cfg_a, which only changes with a snapshot taken in.
-  new_edge_t [          1:0] edge_b;
-  logic      [          1:0] edge_valid_b;
-  logic                      err_b;
-  logic                      tot_mode_b;
-  logic                      pass_fall_b;  // falling edges leave as EDGE_TRAIL records
-  logic                      bypass_b;
-  logic      [TOT_CYC_W-1:0] tot_max_b;
+  new_edge_t  [          1:0] edge_b;
+  logic       [          1:0] edge_valid_b;
+  logic                       err_b;
+  logic                       tot_mode_b;
+  logic                       pass_fall_b;  // falling edges leave as EDGE_TRAIL records
+  edge_mode_e                 edge_mode_b;
+  logic                       bypass_b;
+  logic       [TOT_CYC_W-1:0] tot_max_b;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,14 +325,26 @@ module tw_edge_assembler #(
     if (!i_rst_n) begin
       tot_mode_b  <= 1'b0;
       pass_fall_b <= 1'b0;
+      edge_mode_b <= EMODE_LEAD;
       bypass_b    <= 1'b0;
       tot_max_b   <= '0;
     end else if (snap_valid_a) begin
       tot_mode_b  <= cfg_a.enable && (cfg_a.edge_mode == EMODE_TOT);
       pass_fall_b <= (cfg_a.edge_mode == EMODE_LEAD_TRAIL);
+      edge_mode_b <= cfg_a.edge_mode;
       bypass_b    <= cfg_a.bypass;
       tot_max_b   <= cfg_a.tot_max;
     end
+  end
+
+  always_comb begin
+    cfg_taken           = '0;
+    cfg_taken.enable    = history_r;
+    cfg_taken.edge_mode = edge_mode_b;
+    cfg_taken.res       = res_cfg_r;
+    cfg_taken.bypass    = bypass_b;
+    cfg_taken.tot_max   = tot_max_b;
+    cfg_taken.tdl_span  = span_cfg_r;
   end
 
   // The edges load with every snapshot taken in, so that the enable comes

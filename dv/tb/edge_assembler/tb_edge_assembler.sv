@@ -54,9 +54,9 @@ module tb_edge_assembler;
   // BEHAVIOURAL LINE
   // Bins get wider toward tap 0 and carry noise and a few wide bins, so the
   // image distance S differs from the period length from tap 0 by several taps.
-  real bin_ps[  NUM_TAPS];
+  real bin_ps[NUM_TAPS];
   real cum_ps[NUM_TAPS+1];
-  int  period_taps;  // taps in one period when set, else the mean bin decides
+  int period_taps;  // taps in one period when set, else the mean bin decides
 
   task automatic build_line();
     real wide_total;
@@ -937,6 +937,70 @@ module tb_edge_assembler;
     end
     random_traffic = 1'b0;
   endtask
+
+  // QUIET SNAPSHOTS
+  // A snapshot without a transition, error or level change, under the
+  // configuration of the two before it, must leave the input stage, the
+  // tracking state and the held leading edge as they are.
+  logic quiet_in;
+  logic level_in_r;
+  fe_cfg_t cfg_in_r;
+  fe_cfg_t cfg_in_rr;
+  logic    [3:0][CODE_W+2:0] image_window;  // packed copy, as Verilator takes no unpacked array in $stable
+
+  assign image_window = {
+    u_dut.image_high_r[1], u_dut.image_high_r[0], u_dut.image_low_r[1], u_dut.image_low_r[0]
+  };
+
+  assign quiet_in = (enc.found == '0) && !enc.more && !enc.err && (enc.level == level_in_r) &&
+      (cfg == cfg_in_r) && (cfg == cfg_in_rr);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_in_r <= 1'b0;
+      cfg_in_r   <= '0;
+      cfg_in_rr  <= '0;
+    end else begin
+      level_in_r <= enc.level;
+      cfg_in_r   <= cfg;
+      cfg_in_rr  <= cfg_in_r;
+    end
+  end
+
+  a_quiet_holds_input :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_in |=> $stable(
+      u_dut.enc_a
+  ) && $stable(
+      u_dut.cfg_a
+  ) && $stable(
+      u_dut.stamp_a
+  ));
+
+  a_quiet_holds_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_in ##1 rst_n |=> $stable(
+      u_dut.level_r
+  ) && $stable(
+      u_dut.prev_count_r
+  ) && $stable(
+      u_dut.prev_pos_r
+  ) && $stable(
+      u_dut.span_acc_r
+  ) && $stable(
+      u_dut.p0_acc_r
+  ) && $stable(
+      image_window
+  ) && $stable(
+      u_dut.edge_b
+  ) && $stable(
+      u_dut.tot_max_b
+  ));
+
+  a_quiet_holds_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_in ##1 rst_n ##1 rst_n |=> $stable(
+      u_dut.lead_r
+  ) && $stable(
+      u_dut.age_base_r
+  ));
 
   // WATCHDOG
   always @(posedge clk) begin
