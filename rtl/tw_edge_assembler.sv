@@ -41,7 +41,8 @@ module tw_edge_assembler #(
   // STAGE A: INPUT REGISTER
   // A snapshot is taken in only when it holds a transition, an error or a
   // level change, or brings a new configuration. A quiet snapshot of the
-  // same configuration changes no state, so it leaves every register as it is.
+  // same configuration only ends the previous snapshot's edges, which
+  // prev_valid_a records, so it leaves every other register as it is.
   // The configuration is compared with the copies kept in stage B rather than
   // with cfg_a, because synthesis drops an enable that only guards against
   // loading the value already held. The snapshot after a change is then taken
