@@ -901,7 +901,8 @@ after it.
 
 ``o_irq`` is high, one cycle after the event, while any IRQ_STATUS bit is
 set whose IRQ_ENABLE bit is set. It follows a write of IRQ_ENABLE or
-IRQ_STATUS one cycle after the write.
+IRQ_STATUS one cycle after the write. IRQ_STATUS.HIT_LOST and ``o_irq`` are
+set one cycle later for a lost hit, two cycles after the loss.
 
 Where requests meet
 -------------------

@@ -408,23 +408,13 @@ module tw_apb_regs #(
   // EVENT INPUT REGISTERS
   // Every counter adds a registered increment. A clearing write drops the
   // increments still in flight from earlier cycles and keeps those of its
-  // own cycle.
-  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc_r;
+  // own cycle. The lost-hit increments arrive registered, because the top
+  // registers them once for this block and the loss sum.
   logic [NUM_CHANNELS-1:0] enc_err_r;
   logic [POPCOUNT_W-1:0] enc_err_sum_r;
   logic trig_seen_r;
   logic trig_lost_r;
   logic cal_abandon_r;
-
-  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_lost_inc
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        lost_inc_r[ch] <= '0;
-      end else if (i_lost_inc[ch] != '0 || lost_inc_r[ch] != '0) begin
-        lost_inc_r[ch] <= i_lost_inc[ch];
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -478,7 +468,7 @@ module tw_apb_regs #(
   function automatic counter_t saturating_add(input counter_t count, input logic [STEP_W-1:0] step);
     logic [STEP_W:0] low_sum;
     logic overflow;
-    low_sum = {1'b0, count[STEP_W-1:0]} + {1'b0, step};
+    low_sum  = {1'b0, count[STEP_W-1:0]} + {1'b0, step};
     overflow = low_sum[STEP_W] && (&count[COUNTER_W-1:STEP_W]);
     return overflow ? '1 : count + COUNTER_W'(step);
   endfunction
@@ -494,8 +484,8 @@ module tw_apb_regs #(
         lost_count_r[ch] <= '0;
       end else if (clear) begin
         lost_count_r[ch] <= '0;
-      end else if (lost_inc_r[ch] != '0) begin
-        lost_count_r[ch] <= saturating_add(lost_count_r[ch], STEP_W'(lost_inc_r[ch]));
+      end else if (i_lost_inc[ch] != '0) begin
+        lost_count_r[ch] <= saturating_add(lost_count_r[ch], STEP_W'(i_lost_inc[ch]));
       end
     end
   end
@@ -544,7 +534,8 @@ module tw_apb_regs #(
   // INTERRUPT
   // Events are taken straight from the ports, so a status bit and o_irq
   // follow the event cycle by one, and an event in the cycle of a clearing
-  // write lines up with that write.
+  // write lines up with that write. The lost-hit increments reach the port
+  // a cycle after the loss, so HIT_LOST follows a loss by two.
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_status_nxt;
   logic [IRQ_W-1:0] irq_enable_r;

@@ -16,26 +16,17 @@ module tw_loss_sum #(
   localparam int LEAVES = 2 ** LEVELS;
   localparam int LEVELS_PER_STAGE = 2;  // adds of up to SUM_W bits chained in one cycle
 
-  // INPUT REGISTER
-  // The increments arrive late in the cycle from the age checks and the
-  // drains, and the first bank's clock gate enable is taken from its sum, so
-  // the tree starts from a register.
-  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lost_inc_r <= '0;
-    else lost_inc_r <= i_lost_inc;
-  end
-
   // ADDER TREE
   // Level l holds LEAVES >> l partial sums. A register follows every
-  // LEVELS_PER_STAGE levels and the last level.
+  // LEVELS_PER_STAGE levels and the last level. The first bank's clock gate
+  // enable is taken from its sum, so the increments must arrive straight
+  // from a register.
   logic [LEAVES-1:0][SUM_W-1:0] leaf;
 
   always_comb begin
     leaf = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      leaf[c] = SUM_W'(lost_inc_r[c]);
+      leaf[c] = SUM_W'(i_lost_inc[c]);
     end
   end
 

@@ -51,7 +51,7 @@ module tw_tdc #(
 
   // REGISTERS
   cfg_t cfg;
-  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc;
+  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc_r;
   logic [NUM_CHANNELS-1:0] enc_err;
   logic trig_seen;
   logic [CHAN_W-1:0] cal_channel;
@@ -80,7 +80,7 @@ module tw_tdc #(
       .i_frame_last  (frame_last),
       .i_frame_number(count[COUNT_W-1:CYCLE_W]),
       .o_cfg         (cfg),
-      .i_lost_inc    (lost_inc),
+      .i_lost_inc    (lost_inc_r),
       .i_enc_err     (enc_err),
       .i_trig_seen   (trig_seen),
       .i_trig_lost   (trig_lost),
@@ -266,16 +266,16 @@ module tw_tdc #(
       .NUM_GROUPS  (NUM_GROUPS),
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_merger (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_count      (count),
-      .i_grp_valid  (grp_valid),
-      .i_grp_word   (grp_word),
-      .o_grp_ready  (grp_ready),
-      .o_word_valid (merge_valid),
-      .o_word       (merge_word),
-      .i_word_ready (merge_ready),
-      .o_drain_lost (drain_lost),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_count           (count),
+      .i_grp_valid       (grp_valid),
+      .i_grp_word        (grp_word),
+      .o_grp_ready       (grp_ready),
+      .o_word_valid      (merge_valid),
+      .o_word            (merge_word),
+      .i_word_ready      (merge_ready),
+      .o_drain_lost      (drain_lost),
       .i_close_item_valid(item_valid[CLOSE_PORT]),
       .i_close_item      (item[CLOSE_PORT]),
       .o_close_item_pop  (item_pop[CLOSE_PORT]),
@@ -285,10 +285,22 @@ module tw_tdc #(
   );
 
   // LOSS ACCOUNTING
+  // The increments settle late, after the arbiters' age checks and the
+  // merger's drains, so they are registered once here for both the register
+  // block and the loss sum.
+  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc_nxt;
   logic [LOSS_SUM_W-1:0] lost_sum;
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_lost
-    assign lost_inc[channel] = group_lost[channel] + LOST_W'(drain_lost[channel]);
+    assign lost_inc_nxt[channel] = group_lost[channel] + LOST_W'(drain_lost[channel]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_inc_r <= '0;
+    end else begin
+      lost_inc_r <= lost_inc_nxt;
+    end
   end
 
   tw_loss_sum #(
@@ -297,7 +309,7 @@ module tw_tdc #(
   ) u_loss_sum (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_lost_inc(lost_inc),
+      .i_lost_inc(lost_inc_r),
       .o_sum     (lost_sum)
   );
 
