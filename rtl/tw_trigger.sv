@@ -3,28 +3,28 @@ module tw_trigger #(
     parameter int NUM_GROUPS = 8,
     parameter int CONSUMERS  = NUM_GROUPS + 2  // groups, then merger close and merger emit
 ) (
-    input  logic                                                i_clk,
-    input  logic                                                i_rst_n,
-    input  logic                          [tw_pkg::COUNT_W-1:0] i_count,
-    input  logic                                                i_trigger,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic             [    tw_pkg::COUNT_W-1:0] i_count,
+    input  logic                                       i_trigger,
     // active configuration
-    input  tw_pkg::readout_e                                    i_readout,
-    input  logic                       [tw_pkg::TRIG_LAT_W-1:0] i_trig_lat,
-    input  logic                       [tw_pkg::TRIG_WIN_W-1:0] i_trig_win,
+    input  tw_pkg::readout_e                           i_readout,
+    input  logic             [ tw_pkg::TRIG_LAT_W-1:0] i_trig_lat,
+    input  logic             [ tw_pkg::TRIG_WIN_W-1:0] i_trig_win,
     // status
-    output logic                                                o_trig_seen,
-    output logic                                                o_trig_lost,
+    output logic                                       o_trig_seen,
+    output logic                                       o_trig_lost,
     // readout queue, one read port per consumer
-    output logic                          [      CONSUMERS-1:0] o_item_valid,
-    output tw_pkg::item_t                 [      CONSUMERS-1:0] o_item,
-    input  logic                          [      CONSUMERS-1:0] i_item_pop,
+    output logic             [          CONSUMERS-1:0] o_item_valid,
+    output tw_pkg::item_t    [          CONSUMERS-1:0] o_item,
+    input  logic             [          CONSUMERS-1:0] i_item_pop,
     // stale horizon for the group buffers
-    output logic                          [     NUM_GROUPS-1:0] o_stale_valid,
-    output logic                      [tw_pkg::BUF_STAMP_W-1:0] o_stale_stamp,
+    output logic             [         NUM_GROUPS-1:0] o_stale_valid,
+    output logic             [tw_pkg::BUF_STAMP_W-1:0] o_stale_stamp,
     // readout mode of the records, for the full-buffer policy
-    output tw_pkg::readout_e                                    o_readout,
-    output logic                          [tw_pkg::STAMP_W-1:0] o_switch_stamp,
-    output logic                                                o_switch_recent
+    output tw_pkg::readout_e                           o_readout,
+    output logic             [    tw_pkg::STAMP_W-1:0] o_switch_stamp,
+    output logic                                       o_switch_recent
 );
 
   import tw_pkg::*;
@@ -97,16 +97,16 @@ module tw_trigger #(
   // STAGE 1: STAMP AND NUMBER
   logic                    s1_valid_r;
   stamp_t                  s1_stamp_r;
-  logic [     EVENT_W-1:0] s1_number_r;
-  logic [  TRIG_LAT_W-1:0] s1_lat_r;
-  logic [  TRIG_WIN_W-1:0] s1_win_r;
-  logic [      SPAN_W-1:0] s1_span_r;  // window end minus trigger, two's complement
-  logic [     EVENT_W-1:0] number_r;
+  logic   [   EVENT_W-1:0] s1_number_r;
+  logic   [TRIG_LAT_W-1:0] s1_lat_r;
+  logic   [TRIG_WIN_W-1:0] s1_win_r;
+  logic   [    SPAN_W-1:0] s1_span_r;  // window end minus trigger, two's complement
+  logic   [   EVENT_W-1:0] number_r;
   logic                    in_prev_frame;
-  logic [  TRIG_LAT_W-1:0] lat_at_trigger;
-  logic [  TRIG_WIN_W-1:0] win_at_trigger;
+  logic   [TRIG_LAT_W-1:0] lat_at_trigger;
+  logic   [TRIG_WIN_W-1:0] win_at_trigger;
 
-  assign in_prev_frame = count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY);
+  assign in_prev_frame  = count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY);
   assign lat_at_trigger = in_prev_frame ? prev_lat_r : i_trig_lat;
   assign win_at_trigger = in_prev_frame ? prev_win_r : i_trig_win;
 
@@ -133,12 +133,12 @@ module tw_trigger #(
   end
 
   // STAGE 2: RAW WINDOW
-  logic                  s2_valid_r;
-  stamp_t                s2_stamp_r;
-  logic [   EVENT_W-1:0] s2_number_r;
-  logic [TRIG_WIN_W-1:0] s2_win_r;
-  stamp_t                s2_start_r;
-  stamp_t                s2_stop_r;
+  logic                    s2_valid_r;
+  stamp_t                  s2_stamp_r;
+  logic   [   EVENT_W-1:0] s2_number_r;
+  logic   [TRIG_WIN_W-1:0] s2_win_r;
+  stamp_t                  s2_start_r;
+  stamp_t                  s2_stop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,6 +158,25 @@ module tw_trigger #(
     end
   end
 
+  // CYCLE FLAGS
+  // The count steps by one, so the decodes of the frame cycle are taken a
+  // cycle ahead. They fan out to every queue entry and the release check.
+  logic at_events_cycle_r;
+  logic at_frames_cycle_r;
+  logic release_open_r;  // after the switches of this frame are in the queue
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_events_cycle_r <= 1'b0;
+      at_frames_cycle_r <= 1'b0;
+      release_open_r <= 1'b0;
+    end else begin
+      at_events_cycle_r <= (count_cycle == EVENTS_CYCLE - 1'b1);
+      at_frames_cycle_r <= (count_cycle == FRAMES_CYCLE - 1'b1);
+      release_open_r <= (count_cycle >= FRAMES_CYCLE) && (count_cycle != LAST_CYCLE);
+    end
+  end
+
   // READOUT MODE AND CUTS
   // The queue sees a boundary TRIG_PUSH_LATENCY cycles late, in step with
   // the trigger pipeline: a switch to events goes in just before the first
@@ -168,8 +187,6 @@ module tw_trigger #(
   logic                        lat_changed_r;
   logic     [SWITCH_AGE_W-1:0] switch_age_r;
   logic     [     STAMP_W-1:0] switch_stamp_r;
-  logic                        at_events_cycle;
-  logic                        at_frames_cycle;
   logic                        lat_changed;
   logic                        to_events;
   logic                        to_frames;
@@ -182,19 +199,17 @@ module tw_trigger #(
   logic                        item_room;
   logic                        trig_room;
 
-  assign at_events_cycle = (count_cycle == EVENTS_CYCLE);
-  assign at_frames_cycle = (count_cycle == FRAMES_CYCLE);
   assign lat_changed = (i_trig_lat != prev_lat_r);
   // The occupancy is two cycles old, so the pushes since are added. Pops of
   // those cycles are not yet seen, which can only refuse an entry early.
   assign item_room = (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(ITEM_DEPTH));
   assign trig_room = (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(TRIG_DEPTH));
-  assign to_events = at_events_cycle && (mode_r == READOUT_TRIGGERLESS)
+  assign to_events = at_events_cycle_r && (mode_r == READOUT_TRIGGERLESS)
       && (i_readout == READOUT_TRIGGERED) && item_room;
-  assign to_frames = at_frames_cycle && (mode_r == READOUT_TRIGGERED)
+  assign to_frames = at_frames_cycle_r && (mode_r == READOUT_TRIGGERED)
       && (i_readout == READOUT_TRIGGERLESS) && item_room;
-  assign cut_load = at_events_cycle && (lat_changed || to_events);
-  assign clip = at_frames_cycle && (lat_changed_r || to_frames);
+  assign cut_load = at_events_cycle_r && (lat_changed || to_events);
+  assign clip = at_frames_cycle_r && (lat_changed_r || to_frames);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,12 +231,12 @@ module tw_trigger #(
       end else if (!cut_age_r[CUT_AGE_W-1]) begin
         cut_age_r <= cut_age_r + 1'b1;
       end
-      if (at_events_cycle) begin
+      if (at_events_cycle_r) begin
         lat_changed_r <= lat_changed;
       end
       if (to_events || to_frames) begin
         switch_stamp_r <= boundary_stamp[STAMP_W-1:0];
-        switch_age_r <= '0;
+        switch_age_r   <= '0;
       end else if (!switch_age_r[SWITCH_AGE_W-1]) begin
         switch_age_r <= switch_age_r + 1'b1;
       end
@@ -262,9 +277,9 @@ module tw_trigger #(
       push_item.trig_win = s2_win_r;
       push_item.number = s2_number_r;
     end else begin
-      push_item.kind = to_events ? ITEM_TO_EVENTS : ITEM_TO_FRAMES;
-      push_item.start = boundary_stamp;
-      push_item.stop = boundary_stamp;
+      push_item.kind   = to_events ? ITEM_TO_EVENTS : ITEM_TO_FRAMES;
+      push_item.start  = boundary_stamp;
+      push_item.stop   = boundary_stamp;
       push_item.number = count_frame;
     end
   end
@@ -273,24 +288,59 @@ module tw_trigger #(
   // An event is released to the readers once its window has ended, so a cut
   // at a later boundary can still shorten it. Nothing is released in the
   // first cycles of a frame, before that frame's cut is known.
-  item_t                 mem_r         [ITEM_DEPTH];
-  logic [ITEM_DEPTH-1:0] pending_r;
-  ptr_t                  rel_ptr_r;
-  ptr_t                  rd_ptr_r      [ CONSUMERS];
+  item_t                  mem_r                                        [ITEM_DEPTH];
+  logic  [ITEM_DEPTH-1:0] pending_r;
+  ptr_t                   rel_ptr_r;
+  ptr_t                   rd_ptr_r                                     [ CONSUMERS];
   // verilator lint_off UNUSEDSIGNAL
-  item_t                 rel_item;  // only its kind and window decide
+  item_t                  rel_item;  // only its kind and window decide
   // verilator lint_on UNUSEDSIGNAL
-  logic                  release_now;
+  logic                   release_now;
 
   assign rel_item = mem_r[rel_ptr_r[ADDR_W-1:0]];
-  assign release_now = (rel_ptr_r != wr_ptr_r) && (count_cycle > FRAMES_CYCLE)
-      && ((rel_item.kind != ITEM_EVENT) || at_or_after(count20, rel_item.stop));
+  assign release_now = (rel_ptr_r != wr_ptr_r) && release_open_r
+      && ((rel_item.kind != ITEM_EVENT) || at_or_after(
+      count20, rel_item.stop
+  ));
+
+  // IDLE
+  // Triggerless with every item read, the queue, its readers and the stale
+  // horizon hold. The active readout mode changes only at a frame boundary,
+  // so the unit wakes in the first cycle of every frame and has left idle
+  // before a switch to events can be pushed. The synchronizer, the edge
+  // detector and the event number keep the free clock, because a trigger in
+  // triggerless mode still uses up its number.
+  logic quiet;
+  logic quiet_r;
+  logic idle_r;
+
+  always_comb begin
+    quiet = (mode_r == READOUT_TRIGGERLESS) && (i_readout == READOUT_TRIGGERLESS)
+        && (rel_ptr_r == wr_ptr_r);
+    for (int reader = 0; reader < CONSUMERS; reader++) begin
+      quiet &= (rd_ptr_r[reader] == wr_ptr_r);
+    end
+  end
+
+  // Two quiet cycles let the occupancy and the read-ahead registers settle
+  // before they hold.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= 1'b0;
+      idle_r  <= 1'b0;
+    end else begin
+      quiet_r <= quiet;
+      idle_r  <= quiet && quiet_r && (count_cycle != LAST_CYCLE);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
       if (push && (wr_ptr_r[ADDR_W-1:0] == ADDR_W'(entry))) begin
         mem_r[entry] <= push_item;
-      end else if (clip && pending_r[entry] && !at_or_after(boundary_stamp, mem_r[entry].stop)) begin
+      end else if (clip && pending_r[entry] && !at_or_after(
+              boundary_stamp, mem_r[entry].stop
+          )) begin
         mem_r[entry].stop <= boundary_stamp;
         mem_r[entry].cut  <= 1'b1;
       end
@@ -302,7 +352,7 @@ module tw_trigger #(
       wr_ptr_r  <= '0;
       rel_ptr_r <= '0;
       pending_r <= '0;
-    end else begin
+    end else if (!idle_r) begin
       if (push) begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
       end
@@ -344,12 +394,12 @@ module tw_trigger #(
       used_r <= '0;
       push_r <= 1'b0;
       push_r2 <= 1'b0;
-    end else begin
+    end else if (!idle_r) begin
       for (int reader = 0; reader < TREE_LEAVES; reader++) begin
         distance_r[reader] <= (reader < CONSUMERS) ? ptr_t'(wr_ptr_r - rd_ptr_r[reader]) : '0;
       end
-      used_r <= used_tree;
-      push_r <= push;
+      used_r  <= used_tree;
+      push_r  <= push;
       push_r2 <= push_r;
     end
   end
@@ -375,7 +425,7 @@ module tw_trigger #(
     item_t stay_item;
     item_t next_item;
 
-    assign rd_next = rd_ptr_r[reader] + 1'b1;
+    assign rd_next   = rd_ptr_r[reader] + 1'b1;
     assign stay_item = mem_r[rd_ptr_r[reader][ADDR_W-1:0]];
     assign next_item = mem_r[rd_next[ADDR_W-1:0]];
 
@@ -386,13 +436,15 @@ module tw_trigger #(
       end else if (i_item_pop[reader]) begin
         rd_ptr_r[reader] <= rd_next;
         item_valid_r[reader] <= (rd_next != rel_ptr_r);
-      end else begin
+      end else if (!idle_r) begin
         item_valid_r[reader] <= (rd_ptr_r[reader] != rel_ptr_r);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      item_r[reader] <= i_item_pop[reader] ? next_item : stay_item;
+      if (!idle_r) begin
+        item_r[reader] <= i_item_pop[reader] ? next_item : stay_item;
+      end
     end
   end
 
@@ -421,7 +473,7 @@ module tw_trigger #(
       stale_base_r  <= '0;
       stale_stamp_r <= '0;
       stale_valid_r <= '0;
-    end else begin
+    end else if (!idle_r) begin
       stale_span_r  <= (TRIG_LAT_W + 1)'(stale_lat) + (TRIG_LAT_W + 1)'(STALE_MARGIN);
       stale_base_r  <= count20 - stamp_t'(stale_span_r);
       stale_stamp_r <= held ? rel_item.start : stale_base_r;
@@ -454,5 +506,26 @@ module tw_trigger #(
 
   a_no_trigger_with_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trig_push && (to_events || to_frames)));
+
+  a_idle_triggerless :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idle_r |-> (mode_r == READOUT_TRIGGERLESS) && (i_readout == READOUT_TRIGGERLESS));
+
+  a_idle_no_queue_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idle_r |-> !push && !release_now && (i_item_pop == '0));
+
+  a_idle_nothing_to_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idle_r |-> (item_valid_r == '0) && (used_r == '0) && (stale_valid_r == '0));
+
+  a_awake_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_cycle == '0) |-> !idle_r);
+
+  a_edge_seen_in_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idle_r && sync && !sync_r |=> number_r == $past(
+      number_r
+  ) + 1'b1);
 
 endmodule
