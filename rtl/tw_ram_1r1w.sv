@@ -38,16 +38,44 @@ module tw_ram_1r1w #(
       assign rrow = '0;
     end
 
+    // Each port of a macro is clocked only in the cycles it is selected, so
+    // the read data stay in the macro's output register between reads. The
+    // macros are not scanned and hold no reset, so test mode and reset leave
+    // the gates to the selects.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic write_select;
+      logic read_select;
+      logic write_clk;
+      logic read_clk;
+
+      assign write_select = i_we && (wrow == ROW_W'(row));
+      assign read_select  = i_re && (rrow == ROW_W'(row));
+
+      tw_clock_gate u_write_gate (
+          .i_clk      (i_clk),
+          .i_rst_n    (1'b1),
+          .i_test_mode(1'b0),
+          .i_enable   (write_select),
+          .o_clk      (write_clk)
+      );
+
+      tw_clock_gate u_read_gate (
+          .i_clk      (i_clk),
+          .i_rst_n    (1'b1),
+          .i_test_mode(1'b0),
+          .i_enable   (read_select),
+          .o_clk      (read_clk)
+      );
+
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeregfile_128x64 u_macro (
-            .wclk     (i_clk),
-            .rclk     (i_clk),
-            .wen_in   (i_we && (wrow == ROW_W'(row))),
+            .wclk     (write_clk),
+            .rclk     (read_clk),
+            .wen_in   (write_select),
             .waddr_in (MACRO_ADDR_W'(i_waddr)),
             .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
-            .ren_in   (i_re && (rrow == ROW_W'(row))),
+            .ren_in   (read_select),
             .raddr_in (MACRO_ADDR_W'(i_raddr)),
             .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );

@@ -34,11 +34,27 @@ module tw_ram_1rw #(
       assign row_sel = '0;
     end
 
+    // A macro is clocked only in the cycles it is selected. The macros are
+    // not scanned and hold no reset, so test mode and reset leave the gate
+    // to the select.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic select;
+      logic macro_clk;
+
+      assign select = i_en && (row_sel == ROW_W'(row));
+
+      tw_clock_gate u_gate (
+          .i_clk      (i_clk),
+          .i_rst_n    (1'b1),
+          .i_test_mode(1'b0),
+          .i_enable   (select),
+          .o_clk      (macro_clk)
+      );
+
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_128x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (i_en && (row_sel == ROW_W'(row))),
+            .clk    (macro_clk),
+            .ce_in  (select),
             .we_in  (i_we),
             .addr_in(MACRO_ADDR_W'(i_addr)),
             .wd_in  (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),

@@ -22,4 +22,9 @@ module fakeram7_128x64 (
     end
   end
 
+  // ASSERTIONS
+  // The wrapper clocks the macro only in the cycles it selects it.
+  a_clocked_when_selected :
+  assert property (@(posedge clk) ce_in !== 1'b0);
+
 endmodule

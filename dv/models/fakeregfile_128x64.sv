@@ -32,4 +32,12 @@ module fakeregfile_128x64 (
     end
   end
 
+  // ASSERTIONS
+  // The wrapper clocks each port only in the cycles it selects it.
+  a_write_clocked_when_selected :
+  assert property (@(posedge wclk) wen_in !== 1'b0);
+
+  a_read_clocked_when_selected :
+  assert property (@(posedge rclk) ren_in !== 1'b0);
+
 endmodule

@@ -1,5 +1,6 @@
 rtl/tw_pkg.sv
 dv/models/fakeram7_128x64.sv
+rtl/tw_clock_gate.sv
 rtl/tw_ram_1rw.sv
 rtl/tw_table_store.sv
 rtl/tw_lookup.sv
