@@ -93,6 +93,7 @@ module tw_group_arbiter #(
   // one short magnitude compare instead of a full subtraction.
   logic [CHANNELS-1:0] aged;
   logic [CHANNELS-1:0] request;
+  logic [CHANNELS-1:0] forward;
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -104,9 +105,13 @@ module tw_group_arbiter #(
       aged[ch] = i_head_valid[ch]
           && !((head_epoch == epoch && offset_reached)
           || (head_epoch == epoch_before_r && !offset_reached));
-      request[ch] = i_head_valid[ch] && !aged[ch];
     end
   end
+
+  // Every valid head competes, aged or not, so the age check reaches the
+  // pops beside the round robin instead of through it. An aged winner is
+  // dropped like every aged head, and its slot is lost for that cycle.
+  assign request = i_head_valid;
 
   // ROUND ROBIN
   // Channels after the last grant take priority, then the rest from index 0.
@@ -141,6 +146,8 @@ module tw_group_arbiter #(
     grant = winner & {CHANNELS{out_free}};
     grant_any = request_seen && out_free;
   end
+
+  assign forward = grant & ~aged;
 
   // Mask and index of the winner
   always_comb begin
@@ -186,7 +193,7 @@ module tw_group_arbiter #(
     if (!i_rst_n) begin
       rec_valid_r <= 1'b0;
     end else if (out_free) begin
-      rec_valid_r <= grant_any;
+      rec_valid_r <= (forward != '0);
     end
   end
 
@@ -311,8 +318,9 @@ module tw_group_arbiter #(
   a_pop_needs_head :
   assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
 
-  a_no_grant_of_aged :
-  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (grant & aged) == '0);
+  a_no_forward_of_aged :
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n)
+    (grant & aged) != '0 |=> !o_rec_valid);
 
   a_aged_by_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aged == (i_head_valid & age_reached(
