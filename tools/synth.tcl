@@ -74,6 +74,7 @@ write_netlist $out_dir/$top.v
 # REPORTS
 report_results > $out_dir/results.rpt
 report_checks -path_count 20 > $out_dir/timing.rpt
+report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.rpt
 report_wns > $out_dir/wns.rpt
 report_tns > $out_dir/tns.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
