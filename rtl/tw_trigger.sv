@@ -196,18 +196,14 @@ module tw_trigger #(
   ptr_t                        used_r;
   logic                        push_r;
   logic                        push_r2;
-  logic                        item_room;
-  logic                        trig_room;
+  logic                        item_room_r;
+  logic                        trig_room_r;
 
   assign lat_changed = (i_trig_lat != prev_lat_r);
-  // The occupancy is two cycles old, so the pushes since are added. Pops of
-  // those cycles are not yet seen, which can only refuse an entry early.
-  assign item_room = (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(ITEM_DEPTH));
-  assign trig_room = (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(TRIG_DEPTH));
   assign to_events = at_events_cycle_r && (mode_r == READOUT_TRIGGERLESS)
-      && (i_readout == READOUT_TRIGGERED) && item_room;
+      && (i_readout == READOUT_TRIGGERED) && item_room_r;
   assign to_frames = at_frames_cycle_r && (mode_r == READOUT_TRIGGERED)
-      && (i_readout == READOUT_TRIGGERLESS) && item_room;
+      && (i_readout == READOUT_TRIGGERLESS) && item_room_r;
   assign cut_load = at_events_cycle_r && (lat_changed || to_events);
   assign clip = at_frames_cycle_r && (lat_changed_r || to_frames);
 
@@ -262,8 +258,8 @@ module tw_trigger #(
   assign start = cut_start ? cut_r : s2_start_r;
   assign stop = at_or_after(s2_stop_r, start) ? s2_stop_r : start;
   assign trig_take = s2_valid_r && (mode_r == READOUT_TRIGGERED) && !to_frames;
-  assign trig_push = trig_take && trig_room;
-  assign o_trig_lost = trig_take && !trig_room;
+  assign trig_push = trig_take && trig_room_r;
+  assign o_trig_lost = trig_take && !trig_room_r;
   assign push = trig_push || to_events || to_frames;
 
   always_comb begin
@@ -376,6 +372,7 @@ module tw_trigger #(
   ptr_t [TREE_LEAVES-1:0] distance_r;
   ptr_t used_now;
   ptr_t used_tree;
+  ptr_t used_ahead;
 
   always_comb begin
     ptr_t [TREE_LEAVES-1:0] level;
@@ -388,19 +385,29 @@ module tw_trigger #(
     used_tree = level[0];
   end
 
+  // The occupancy is two cycles old, so the pushes since are added. Pops of
+  // those cycles are not yet seen, which can only refuse an entry early. The
+  // room flags are registered from next cycle's terms, because the push
+  // fans out to every queue entry.
+  assign used_ahead = used_tree + ptr_t'(push) + ptr_t'(push_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       distance_r <= '0;
       used_r <= '0;
       push_r <= 1'b0;
       push_r2 <= 1'b0;
+      item_room_r <= 1'b1;
+      trig_room_r <= 1'b1;
     end else if (!idle_r) begin
       for (int reader = 0; reader < TREE_LEAVES; reader++) begin
         distance_r[reader] <= (reader < CONSUMERS) ? ptr_t'(wr_ptr_r - rd_ptr_r[reader]) : '0;
       end
-      used_r  <= used_tree;
-      push_r  <= push;
+      used_r <= used_tree;
+      push_r <= push;
       push_r2 <= push_r;
+      item_room_r <= (used_ahead < ptr_t'(ITEM_DEPTH));
+      trig_room_r <= (used_ahead < ptr_t'(TRIG_DEPTH));
     end
   end
 
@@ -506,6 +513,11 @@ module tw_trigger #(
 
   a_no_trigger_with_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trig_push && (to_events || to_frames)));
+
+  a_room_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_room_r == (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(ITEM_DEPTH))
+      && trig_room_r == (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(TRIG_DEPTH)));
 
   a_idle_triggerless :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
