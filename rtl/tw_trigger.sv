@@ -348,7 +348,7 @@ module tw_trigger #(
       wr_ptr_r  <= '0;
       rel_ptr_r <= '0;
       pending_r <= '0;
-    end else if (!idle_r) begin
+    end else begin
       if (push) begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
       end
