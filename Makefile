@@ -4,7 +4,7 @@ TESTS ?= $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb/*/runs.txt))))
 include tools/flow.mk
 .DEFAULT_GOAL := all
 
-.PHONY: all test lint elab clean
+.PHONY: all test lint elab clean formal
 
 all: lint test elab
 
@@ -22,3 +22,34 @@ clean:
 .PHONY: resolution
 resolution:
 	dv/scripts/resolution.sh $(BUILD)/resolution
+
+# Proofs at the proof build's size. The RTL's own assertions are taken out
+# of the copies the prover reads, because they use sequence operators that
+# the prover's front end refuses. They stay in every simulation.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_RTL := $(wildcard rtl/*.sv)
+FORMAL_SOURCES := $(addprefix $(FORMAL_DIR)/src/,$(notdir $(FORMAL_RTL) $(wildcard dv/formal/tw_formal_*.sv) \
+	$(MACRO_MODELS)))
+FORMAL_TIMEOUT ?= 600
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%: $(FORMAL_SOURCES)
+	@rm -rf $(FORMAL_DIR)/$*
+	@cd $(FORMAL_DIR) && TMPDIR=/tmp TERM=xterm timeout $(FORMAL_TIMEOUT) \
+		sby -f $(CURDIR)/dv/formal/$*.sby -d $* >$*.log 2>&1; \
+		status=$$?; tail -n 1 $*.log; \
+		if [ $$status -ne 0 ]; then echo "FAIL formal-$* (exit $$status, see $(FORMAL_DIR)/$*.log)"; exit 1; fi
+
+$(FORMAL_DIR)/src/%.sv: rtl/%.sv
+	@mkdir -p $(@D)
+	sed '/^  \/\/ ASSERTIONS$$/,/^endmodule/{/^endmodule/!d}' $< >$@
+
+$(FORMAL_DIR)/src/%.sv: dv/formal/%.sv
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(FORMAL_DIR)/src/%.sv: dv/models/%.sv
+	@mkdir -p $(@D)
+	cp $< $@
