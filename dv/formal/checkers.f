@@ -1,0 +1,7 @@
+dv/formal/tw_fifo_checker.sv
+dv/formal/tw_arbiter_checker.sv
+dv/formal/tw_table_checker.sv
+dv/formal/tw_table_order_checker.sv
+dv/formal/tw_event_checker.sv
+dv/formal/tw_power_checker.sv
+dv/formal/tw_checker_binds.sv
