@@ -7,3 +7,4 @@ dv/env/tw_axis_if.sv
 dv/env/tw_tdc_harness.sv
 dv/env/tw_env_pkg.sv
 dv/tb/tdc2/tb_tdc2.sv
+-f dv/formal/checkers.f

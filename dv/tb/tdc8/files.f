@@ -8,3 +8,4 @@ dv/env/tw_tdc_harness.sv
 dv/env/tw_env_pkg.sv
 dv/env/tw_model_pkg.sv
 dv/tb/tdc8/tb_tdc8.sv
+-f dv/formal/checkers.f
