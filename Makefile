@@ -35,6 +35,8 @@ FORMAL_TIMEOUT ?= 600
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
+# The prover's abc step hangs where TERM is unset or TMPDIR is long, so both
+# are set here.
 formal-%: $(FORMAL_SOURCES)
 	@rm -rf $(FORMAL_DIR)/$*
 	@cd $(FORMAL_DIR) && TMPDIR=/tmp TERM=xterm timeout $(FORMAL_TIMEOUT) \
