@@ -3,15 +3,15 @@ module tw_arbiter_checker #(
     parameter int CHANNELS      = 8,
     parameter int FIRST_CHANNEL = 0
 ) (
-    input logic                                    i_clk_gated,
-    input logic                                    i_rst_n,
-    input logic             [      CHANNELS-1:0] i_head_valid,
-    input tw_pkg::fe_rec_t  [      CHANNELS-1:0] i_head,
-    input logic             [      CHANNELS-1:0] o_pop,
-    input logic             [      CHANNELS-1:0] o_age_drop,
-    input logic                                  o_rec_valid,
-    input tw_pkg::arb_rec_t                      o_rec,
-    input logic                                  i_rec_ready
+    input logic                            i_clk_gated,
+    input logic                            i_rst_n,
+    input logic             [CHANNELS-1:0] i_head_valid,
+    input tw_pkg::fe_rec_t  [CHANNELS-1:0] i_head,
+    input logic             [CHANNELS-1:0] o_pop,
+    input logic             [CHANNELS-1:0] o_age_drop,
+    input logic                            o_rec_valid,
+    input tw_pkg::arb_rec_t                o_rec,
+    input logic                            i_rec_ready
 );
 
   import tw_pkg::*;
@@ -36,8 +36,9 @@ module tw_arbiter_checker #(
 
     a_granted_head_forwarded :
     assert property (@(posedge i_clk_gated) disable iff (!i_rst_n)
-        o_pop[ch] && !o_age_drop[ch] |=> o_rec_valid && o_rec.rec == $past(i_head[ch])
-        && o_rec.channel == CHAN_W'(FIRST_CHANNEL + ch));
+        o_pop[ch] && !o_age_drop[ch] |=> o_rec_valid && o_rec.rec == $past(
+        i_head[ch]
+    ) && o_rec.channel == CHAN_W'(FIRST_CHANNEL + ch));
 
     a_age_drop_pops_head :
     assert property (@(posedge i_clk_gated) disable iff (!i_rst_n)

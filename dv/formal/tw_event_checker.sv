@@ -1,10 +1,10 @@
 // Checks that the merger closes each event by its deadline.
 module tw_event_checker (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_close_item_valid,
-    input tw_pkg::item_t         i_close_item,
-    input logic                  o_close_item_pop
+    input logic          i_clk,
+    input logic          i_rst_n,
+    input logic          i_close_item_valid,
+    input tw_pkg::item_t i_close_item,
+    input logic          o_close_item_pop
 );
 
   import tw_pkg::*;
@@ -12,8 +12,8 @@ module tw_event_checker (
   typedef logic [TRIG_WIN_W+11:0] wait_t;
 
   // The queue head's switches tell the readout mode.
-  logic in_events_r;
-  logic event_waiting;
+  logic  in_events_r;
+  logic  event_waiting;
   wait_t wait_r;
   wait_t bound;
 
@@ -45,6 +45,8 @@ module tw_event_checker (
 
   a_event_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      event_waiting && !o_close_item_pop |=> i_close_item_valid && i_close_item == $past(i_close_item));
+      event_waiting && !o_close_item_pop |=> i_close_item_valid && i_close_item == $past(
+      i_close_item
+  ));
 
 endmodule

@@ -53,6 +53,8 @@ module tw_fifo_checker (
 
   a_head_held_until_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_head_valid && !i_pop |=> o_head_valid && o_head == $past(o_head));
+      o_head_valid && !i_pop |=> o_head_valid && o_head == $past(
+      o_head
+  ));
 
 endmodule

@@ -14,7 +14,7 @@ module tw_formal_arbiter (
   typedef logic [STAMP_W-1:0] stamp_t;
 
   // RESET AND COUNT
-  logic start_r = 1'b1;
+  logic   start_r = 1'b1;
   stamp_t count_r;
 
   always_ff @(posedge i_clk) begin
@@ -113,7 +113,8 @@ module tw_formal_arbiter (
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (head_valid_r[ch] && !pop_r[ch]) assume (i_head_valid[ch] && i_head[ch] == head_r[ch]);
       end
-      if (popped_r || lost_r) assume (!at_head || (head_valid_r[tracked_channel] && !pop_r[tracked_channel]));
+      if (popped_r || lost_r)
+        assume (!at_head || (head_valid_r[tracked_channel] && !pop_r[tracked_channel]));
     end
   end
 
@@ -125,7 +126,7 @@ module tw_formal_arbiter (
   logic [CHANNELS-1:0] passed_r;
 
   assign out_free = !rec_valid || i_rec_ready;
-  assign request = i_head_valid & ~age_drop;
+  assign request  = i_head_valid & ~age_drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,13 +140,15 @@ module tw_formal_arbiter (
     if (!start_r) begin
       a_left_once_if_granted : assert (left_r <= 2'(popped_r));
       a_not_granted_and_aged : assert (!(popped_r && lost_r));
-      a_granted_in_output : assert (waiting_r == (rec_valid && rec.channel == CHAN_W'(tracked_channel)
+      a_granted_in_output :
+      assert (waiting_r == (rec_valid && rec.channel == CHAN_W'(tracked_channel)
           && rec.rec == tracked));
       a_waiting_once : assert (!waiting_r || (popped_r && left_r == '0));
       a_granted_within_two : assert ((passed_r & request & ~pop & {CHANNELS{out_free}}) == '0);
       a_count_copy : assert (u_arbiter.count_r == count_r);
       a_epoch_copy : assert (u_arbiter.epoch_before_r == count_r[STAMP_W-1:14] - 2'd1);
-      a_gone_after_pop : assert (!(popped_r || lost_r) || !(head_valid_r[tracked_channel]
+      a_gone_after_pop :
+      assert (!(popped_r || lost_r) || !(head_valid_r[tracked_channel]
           && !pop_r[tracked_channel] && head_r[tracked_channel] == tracked));
     end
   end

@@ -15,7 +15,7 @@ module tw_formal_event (
   typedef logic [TRIG_WIN_W+11:0] wait_t;
 
   // RESET AND COUNT
-  logic start_r = 1'b1;
+  logic   start_r = 1'b1;
   count_t count_r;
 
   always_ff @(posedge i_clk) begin
@@ -60,12 +60,12 @@ module tw_formal_event (
   );
 
   // READOUT MODE SEEN AT THE QUEUE
-  logic in_events_r;
-  logic event_waiting;
+  logic  in_events_r;
+  logic  event_waiting;
   wait_t wait_r;
   item_t item_r;
-  logic item_valid_r;
-  logic pop_r;
+  logic  item_valid_r;
+  logic  pop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -90,7 +90,7 @@ module tw_formal_fifo (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stored_r <= '0;
-      ahead_r <= '0;
+      ahead_r  <= '0;
     end else begin
       stored_r <= stored_nxt;
       if (written && !lost_at_write) begin
@@ -114,7 +114,8 @@ module tw_formal_fifo (
   always_comb begin
     if (!start_r) begin
       a_at_most_once : assert (2'(lost_r) + left_r <= 2'(written_r));
-      a_leaves_after_records_ahead : assert (!pending || ahead_r != '0 || (head_valid && head == tracked));
+      a_leaves_after_records_ahead :
+      assert (!pending || ahead_r != '0 || (head_valid && head == tracked));
       a_stored_in_range : assert (stored_r <= 4'(FIFO_DEPTH));
       a_head_valid_when_stored : assert (head_valid == (stored_r != '0));
     end
@@ -140,7 +141,8 @@ module tw_formal_fifo (
   always_comb begin
     if (!start_r) begin
       a_copies_match_pending : assert (copies == 4'(pending));
-      a_tracked_in_place : assert (!pending || (ahead_r < stored_r && u_fifo.entry_r[tracked_slot] == tracked));
+      a_tracked_in_place :
+      assert (!pending || (ahead_r < stored_r && u_fifo.entry_r[tracked_slot] == tracked));
       a_occupancy_counted : assert (u_fifo.occupancy_r == stored_r);
       a_pointers : assert (u_fifo.wr_ptr_r == 3'(u_fifo.rd_ptr_r + u_fifo.occupancy_r));
       a_head_mirrors_oldest : assert (!head_valid || head == u_fifo.entry_r[u_fifo.rd_ptr_r]);

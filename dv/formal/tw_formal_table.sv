@@ -146,7 +146,7 @@ module tw_formal_table (
 
   always_ff @(posedge i_clk) begin
     if (i_req.valid && !i_req.second) begin
-      lead_cal_r <= valid_r[req_channel];
+      lead_cal_r   <= valid_r[req_channel];
       lead_check_r <= known_r[req_channel];
       lead_entry_r <= entry_r[req_channel];
     end
@@ -158,7 +158,7 @@ module tw_formal_table (
     end else begin
       pipe_valid_r <= {pipe_valid_r[TBL_LATENCY-2:0], expect_valid};
     end
-    pipe_cal_r <= {pipe_cal_r[TBL_LATENCY-2:0], expect_cal};
+    pipe_cal_r   <= {pipe_cal_r[TBL_LATENCY-2:0], expect_cal};
     pipe_check_r <= {pipe_check_r[TBL_LATENCY-2:0], expect_check};
     pipe_entry_r <= {pipe_entry_r[TBL_LATENCY-2:0], expect_entry};
   end

@@ -3,17 +3,17 @@ module tw_table_checker #(
     parameter int NUM_CHANNELS = 64,
     parameter int NUM_GROUPS   = 8
 ) (
-    input logic                                            i_clk,
-    input logic                                            i_rst_n,
-    input tw_pkg::tbl_req_t [  NUM_GROUPS-1:0]             i_req,
-    input tw_pkg::tbl_rsp_t [  NUM_GROUPS-1:0]             o_rsp,
-    input logic                                            i_cal_wr_en,
-    input logic             [tw_pkg::TABLE_ADDR_W-1:0]     i_cal_wr_addr,
-    input logic             [tw_pkg::TABLE_DATA_W-1:0]     i_cal_wr_data,
-    input logic                                            i_cal_swap,
-    input logic             [      tw_pkg::CHAN_W-1:0]     i_cal_swap_channel,
-    input logic                                            i_invalidate,
-    input logic             [  NUM_CHANNELS-1:0]           o_table_valid
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    input tw_pkg::tbl_req_t [          NUM_GROUPS-1:0] i_req,
+    input tw_pkg::tbl_rsp_t [          NUM_GROUPS-1:0] o_rsp,
+    input logic                                        i_cal_wr_en,
+    input logic             [tw_pkg::TABLE_ADDR_W-1:0] i_cal_wr_addr,
+    input logic             [tw_pkg::TABLE_DATA_W-1:0] i_cal_wr_data,
+    input logic                                        i_cal_swap,
+    input logic             [      tw_pkg::CHAN_W-1:0] i_cal_swap_channel,
+    input logic                                        i_invalidate,
+    input logic             [        NUM_CHANNELS-1:0] o_table_valid
 );
 
   import tw_pkg::*;
@@ -64,7 +64,7 @@ module tw_table_checker #(
         spare_word <= table_word[swap_channel_r];
         spare_known <= table_known[swap_channel_r];
       end else if (wr_en_r) begin
-        spare_word[wr_addr_r] <= wr_data_r;
+        spare_word[wr_addr_r]  <= wr_data_r;
         spare_known[wr_addr_r] <= 1'b1;
       end
 

@@ -1,10 +1,10 @@
 // Checks that every table the engine writes rises with the raw code.
 module tw_table_order_checker (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input logic                                o_wr_en,
-    input logic [tw_pkg::TABLE_ADDR_W-1:0]     o_wr_addr,
-    input logic [tw_pkg::TABLE_DATA_W-1:0]     o_wr_data
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            o_wr_en,
+    input logic [tw_pkg::TABLE_ADDR_W-1:0] o_wr_addr,
+    input logic [tw_pkg::TABLE_DATA_W-1:0] o_wr_data
 );
 
   import tw_pkg::*;
