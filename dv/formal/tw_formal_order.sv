@@ -31,7 +31,7 @@ module tw_formal_order (
   end
 
   always_comb begin
-    assume (i_rst_n == !start_r);
+    if (start_r) assume (!i_rst_n);
   end
 
   // DESIGN
