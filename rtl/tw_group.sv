@@ -28,6 +28,9 @@ module tw_group #(
     output logic                                             o_item_pop,
     input  logic                                             i_stale_valid,
     input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp,
+    input  logic                                             i_window_valid,
+    input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_window_start,
+    input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_window_stop,
     input  tw_pkg::readout_e                                 i_readout,
     input  logic              [         tw_pkg::STAMP_W-1:0] i_switch_stamp,
     input  logic                                             i_switch_recent,
@@ -153,13 +156,17 @@ module tw_group #(
   // A record taken in triggerless mode that finds the buffer full is dropped
   // and counted instead of stalling. A stall would hold records of an
   // unfinished frame in the FIFOs, so the frame could never pass and the
-  // buffer never free. A record taken in triggered mode stalls the arbiter,
-  // since the stale horizon and the window starts free the buffer without
-  // waiting for it. The mode is the one in force at the record's stamp.
+  // buffer never free. A record taken in triggered mode stalls the arbiter
+  // while the stale horizon or the scans can still free the buffer. It is
+  // dropped once the buffer is blocked by a held window whose end the record
+  // itself holds back. The mode is the one in force at the record's stamp.
   logic rec_triggered;
   logic rec_after_switch;
   logic rec_held_r;
   logic rec_drop_r;
+  logic rec_blocks;
+  logic buf_blocked;
+  logic [STAMP_W-1:0] buf_blocked_stop;
   logic [STAMP_W-1:0] rec_age_next;
 
   assign rec_after_switch = !i_switch_recent || stamp_older(i_switch_stamp, arb_rec.rec.stamp);
@@ -170,6 +177,7 @@ module tw_group #(
   // taken from a register, so it keeps the mode compare off the lookup's
   // accept path, and applies from the record's second cycle at the buffer.
   assign rec_age_next = count16 + 1'b1 - arb_rec.rec.stamp;
+  assign rec_blocks = buf_blocked && !stamp_older(buf_blocked_stop, arb_rec.rec.stamp);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,7 +185,7 @@ module tw_group #(
       rec_drop_r <= 1'b0;
     end else begin
       rec_held_r <= arb_valid && !arb_ready;
-      rec_drop_r <= !rec_triggered || (rec_age_next >= STAMP_W'(AGE_LIMIT));
+      rec_drop_r <= !rec_triggered || rec_blocks || (rec_age_next >= STAMP_W'(AGE_LIMIT));
     end
   end
 
@@ -239,7 +247,12 @@ module tw_group #(
       .i_item        (i_item),
       .o_item_pop    (o_item_pop),
       .i_stale_valid (i_stale_valid),
-      .i_stale_stamp (i_stale_stamp)
+      .i_stale_stamp (i_stale_stamp),
+      .i_window_valid(i_window_valid),
+      .i_window_start(i_window_start),
+      .i_window_stop (i_window_stop),
+      .o_blocked     (buf_blocked),
+      .o_blocked_stop(buf_blocked_stop)
   );
 
   // ASSERTIONS

@@ -1,8 +1,9 @@
-// Group hit buffer with a time index and scans of frames into the merger stream.
+// Group hit buffer with a time index, held trigger windows and scans into the merger stream.
 module tw_group_buffer #(
     parameter int DEPTH = tw_pkg::BUF_DEPTH,
     parameter int INDEX_STEP = tw_pkg::INDEX_STEP,  // cycles between index entries, power of two
-    parameter int INDEX_ENTRIES = 256,  // power of two, covers INDEX_STEP x INDEX_ENTRIES cycles
+    parameter int INDEX_SLOTS = tw_pkg::INDEX_SLOTS,  // power of two
+    parameter int WINDOW_DEPTH = tw_pkg::TRIG_DEPTH,  // power of two
     parameter int QUEUE_DEPTH = 8
 ) (
     input  logic                                    i_clk,
@@ -24,8 +25,18 @@ module tw_group_buffer #(
     input  logic                                    i_stale_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The stale horizon is used at index resolution.
-    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp
+    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp,
     // verilator lint_on UNUSEDSIGNAL
+    // windows released by the trigger unit
+    input  logic                                    i_window_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // A window start is looked up at index resolution.
+    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_window_start,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_window_stop,
+    // full-buffer policy
+    output logic                                    o_blocked,
+    output logic              [tw_pkg::STAMP_W-1:0] o_blocked_stop
 );
 
   // WIDTHS AND TYPES
@@ -34,12 +45,13 @@ module tw_group_buffer #(
   localparam int STAMP_W = tw_pkg::BUF_STAMP_W;
   localparam int SHORT_W = tw_pkg::STAMP_W;
   localparam int STEP_W = $clog2(INDEX_STEP);
-  localparam int INDEX_W = $clog2(INDEX_ENTRIES);
+  localparam int INDEX_W = $clog2(INDEX_SLOTS);
   localparam int SLOT_W = STAMP_W - STEP_W;
   localparam int SEQ_W = tw_pkg::SEQ_W;
   localparam int CYCLE_W = tw_pkg::CYCLE_W;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int CREDIT_W = QUEUE_W + 2;
+  localparam int WINDOW_W = $clog2(WINDOW_DEPTH);
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [STAMP_W-1:0] stamp_t;
@@ -150,16 +162,29 @@ module tw_group_buffer #(
   end
 
   // TIME INDEX
-  // The entry of slot a (stamps 64 a to 64 a + 63) holds the write pointer
-  // seen while the write stage count equals 64 a, before that cycle's write.
-  // Entries are written in slot order, so an entry is known to hold the slot
-  // asked for when that slot is among the last loads, and no tag is stored.
-  slot_t                  last_slot_r;  // slot of the newest entry
-  logic   [    INDEX_W:0] loads_r;  // entries written since reset, saturating
-  logic                   index_load;
-  logic   [  INDEX_W-1:0] index_waddr;
+  // The entry of slot a (stamps 128 a to 128 a + 127) holds the write pointer
+  // seen while the write stage count equals 128 a, before that cycle's write.
+  // It is loaded in the first cycle of its slot, because a frame scan asks for
+  // it a few cycles after the boundary. Entries are written in slot order, so
+  // an entry holds the slot asked for when that slot is among the last loads,
+  // and no tag is stored.
+  ptr_t                 index_r     [INDEX_SLOTS];
+  slot_t                last_slot_r;  // slot of the newest entry
+  logic   [INDEX_W:0]   loads_r;  // entries written since reset, saturating
+  logic                 index_load;
+  logic   [INDEX_W-1:0] index_waddr;
 
-  assign index_load  = (in_count_r[STEP_W-1:0] == '0);
+  function automatic logic slot_written(input slot_t slot, input slot_t last,
+                                        input logic [INDEX_W:0] loads);
+    slot_t age;
+    age = last - slot;
+    return age < SLOT_W'(loads);
+  endfunction
+
+  // The count stays at zero for a cycle after reset, and that slot is loaded
+  // once, so the load count never covers a slot from before the reset.
+  assign index_load  = (in_count_r[STEP_W-1:0] == '0)
+      && ((in_count_r[STAMP_W-1:STEP_W] != last_slot_r) || (loads_r == '0));
   assign index_waddr = in_count_r[STEP_W+:INDEX_W];
 
   always_ff @(posedge i_clk) begin
@@ -174,11 +199,16 @@ module tw_group_buffer #(
     end
   end
 
-  // Index read, with its own stage
+  always_ff @(posedge i_clk) begin
+    if (index_load) begin
+      index_r[index_waddr] <= wr_ptr_r;
+    end
+  end
+
+  // Scan and stale read, with its own stage
   scan_state_e         state_r;
   scan_req_t           req_r;
   slot_t               read_slot;
-  slot_t               read_age;
   logic                index_read;
   logic                index_rd_valid_r;
   ptr_t                index_rd_ptr;
@@ -186,6 +216,7 @@ module tw_group_buffer #(
   // While waiting in event mode the port looks up the stale horizon.
   logic stale_valid_r;
   logic cursor_valid;
+  logic cursor_event;
 
   always_comb begin
     case (state_r)
@@ -196,7 +227,6 @@ module tw_group_buffer #(
   end
 
   assign index_read = (state_r == STATE_WAIT) || (state_r == STATE_LOOKUP) || (state_r == STATE_START);
-  assign read_age = last_slot_r - read_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,23 +235,16 @@ module tw_group_buffer #(
     end else begin
       stale_valid_r <= (state_r == STATE_WAIT) && i_stale_valid && !cursor_valid;
       if (index_read) begin
-        index_rd_valid_r <= (SLOT_W'(read_age) < SLOT_W'(loads_r));
+        index_rd_valid_r <= slot_written(read_slot, last_slot_r, loads_r);
       end
     end
   end
 
-  tw_ram_1r1w #(
-      .DEPTH(INDEX_ENTRIES),
-      .WIDTH(PTR_W)
-  ) u_index (
-      .i_clk  (i_clk),
-      .i_we   (index_load),
-      .i_waddr(index_waddr),
-      .i_wdata(wr_ptr_r),
-      .i_re   (index_read),
-      .i_raddr(read_slot[INDEX_W-1:0]),
-      .o_rdata(index_rd_ptr)
-  );
+  always_ff @(posedge i_clk) begin
+    if (index_read) begin
+      index_rd_ptr <= index_r[read_slot[INDEX_W-1:0]];
+    end
+  end
 
   // SPAN COMPLETION
   // The oldest stamp is widened one stage after the input register, so it is
@@ -239,6 +262,105 @@ module tw_group_buffer #(
     end
   end
 
+  // HELD WINDOWS
+  // A released window takes its start pointer from the index at once, while
+  // the entry is still live, and its stop pointer when span completion passes
+  // its end. Windows are taken in, ended and scanned in trigger order.
+  logic   [WINDOW_W:0]   win_wr_r;
+  logic   [WINDOW_W:0]   win_end_r;  // next window to end
+  logic   [WINDOW_W:0]   win_rd_r;  // window being scanned or next
+  ptr_t                  win_start_ptr_r [WINDOW_DEPTH];
+  ptr_t                  win_stop_ptr_r  [WINDOW_DEPTH];
+  stamp_t                win_stop_r      [WINDOW_DEPTH];
+  logic                  take_valid_r;
+  logic                  take_written_r;
+  ptr_t                  take_ptr_r;
+  stamp_t                take_stop_r;
+  ptr_t                  take_start_ptr;
+  slot_t                 take_slot;
+  logic                  end_pass_r;
+  logic                  window_held;
+  logic                  window_ended;
+  logic                  end_waiting;
+  logic                  window_done;
+  ptr_t                  held_start_ptr;
+  logic   [WINDOW_W-1:0] win_rd_slot;
+  logic   [WINDOW_W-1:0] win_end_slot;
+  logic   [WINDOW_W-1:0] win_wr_slot;
+
+  assign take_slot = i_window_start[STAMP_W-1:STEP_W];
+  assign win_rd_slot = win_rd_r[WINDOW_W-1:0];
+  assign win_end_slot = win_end_r[WINDOW_W-1:0];
+  assign win_wr_slot = win_wr_r[WINDOW_W-1:0];
+  assign window_held = (win_rd_r != win_wr_r);
+  assign window_ended = (win_rd_r != win_end_r);
+  assign end_waiting = (win_end_r != win_wr_r);
+  assign held_start_ptr = win_start_ptr_r[win_rd_slot];
+
+  // An entry that is not live any more gives the head instead, which the
+  // scan may then read from without loss.
+  assign take_start_ptr = (take_written_r && ((take_ptr_r - head_r) <= used)) ? take_ptr_r : head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_valid_r <= 1'b0;
+    end else begin
+      take_valid_r <= i_window_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_window_valid) begin
+      take_written_r <= slot_written(take_slot, last_slot_r, loads_r);
+      take_ptr_r <= index_r[take_slot[INDEX_W-1:0]];
+      take_stop_r <= i_window_stop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_valid_r) begin
+      win_start_ptr_r[win_wr_slot] <= take_start_ptr;
+      win_stop_r[win_wr_slot] <= take_stop_r;
+    end
+    if (end_pass_r) begin
+      win_stop_ptr_r[win_end_slot] <= wr_ptr_r;
+    end
+  end
+
+  // The pass test is registered like the frame end, and one window ends
+  // every other cycle, so each test sees the window it ends.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_wr_r <= '0;
+      win_end_r <= '0;
+      win_rd_r <= '0;
+      end_pass_r <= 1'b0;
+    end else begin
+      end_pass_r <= !end_pass_r && end_waiting && at_or_after(oldest_r, win_stop_r[win_end_slot]);
+      if (take_valid_r) begin
+        win_wr_r <= win_wr_r + 1'b1;
+      end
+      if (end_pass_r) begin
+        win_end_r <= win_end_r + 1'b1;
+      end
+      if (window_done) begin
+        win_rd_r <= win_rd_r + 1'b1;
+      end
+    end
+  end
+
+  // A record waiting at a full buffer can get in only once the oldest held
+  // window has ended, so the group drops records stamped before that end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_blocked <= 1'b0;
+      o_blocked_stop <= '0;
+    end else begin
+      o_blocked <= cursor_event && window_held && !window_ended;
+      o_blocked_stop <= win_stop_r[win_rd_slot][SHORT_W-1:0];
+    end
+  end
+
   // SCAN CONTROL
   ptr_t                  scan_ptr_r;
   ptr_t                  end_ptr_r;
@@ -253,7 +375,6 @@ module tw_group_buffer #(
   ptr_t                  start_ptr;
   logic                  limit_capture;
   logic                  limit_lost;
-  logic                  cursor_event;
   // verilator lint_off UNUSEDSIGNAL
   // Only the frame bits inside the buffer stamp name a frame's start.
   logic [tw_pkg::FRAME_W-1:0] cursor_frame;
@@ -273,16 +394,26 @@ module tw_group_buffer #(
       < CREDIT_W'(QUEUE_DEPTH);
   assign issue_read = (state_r == STATE_RUN) && room && (scan_ptr_r != bound);
   assign issue_marker = (state_r == STATE_RUN) && room && end_latched_r && (scan_ptr_r == end_ptr_r);
+  assign window_done = issue_marker && (req_r.kind == SCAN_WINDOW);
+
+  // A scan that chased the write pointer may already be past its window's
+  // stop pointer, and then ends where it stands.
+  ptr_t held_stop_ptr;
+  ptr_t scan_next;
+  ptr_t window_end_ptr;
+
+  assign held_stop_ptr = win_stop_ptr_r[win_rd_slot];
+  assign scan_next = scan_ptr_r + ptr_t'(issue_read);
+  assign window_end_ptr = ((scan_next - head_r) > (held_stop_ptr - head_r)) ? scan_next : held_stop_ptr;
 
   // A looked-up entry is used only when it was written for this stamp and lies
   // between the head and the write pointer; otherwise the scan starts at the head.
   assign entry_usable = index_rd_valid_r && ((index_rd_ptr - head_r) <= used);
-  assign start_ptr = entry_usable ? index_rd_ptr : head_r;
+  assign start_ptr = (req_r.kind == SCAN_WINDOW) ? held_start_ptr
+      : entry_usable ? index_rd_ptr : head_r;
 
-  // Free limit: the write pointer at the stop stamp, taken live from the
+  // Frame free limit: the write pointer at the frame end, taken live from the
   // write stage or from the index when the write stage is already past it.
-  // A window frees nothing past its own start, because the next window may
-  // start anywhere after it.
   assign limit_capture = !limit_known_r && (req_r.kind == SCAN_FRAME) && (in_count_r == req_r.stop);
   assign limit_lost = !entry_usable && !at_or_after(req_r.stop, in_count_r);
 
@@ -301,7 +432,8 @@ module tw_group_buffer #(
       .i_done      (issue_marker)
   );
 
-  assign load_req = (state_r == STATE_WAIT) && cursor_valid;
+  // An event's item reaches the port a cycle before its window is held.
+  assign load_req = (state_r == STATE_WAIT) && cursor_valid && (!cursor_event || window_held);
 
   always_comb begin
     cursor_req.seq = req_r.seq;
@@ -341,9 +473,14 @@ module tw_group_buffer #(
         end
         STATE_LIMIT:  state_r <= STATE_RUN;
         default: begin
-          if (passed_r && !end_latched_r) begin
-            end_ptr_r <= wr_ptr_r;
-            end_latched_r <= 1'b1;
+          if (!end_latched_r) begin
+            if ((req_r.kind == SCAN_FRAME) && passed_r) begin
+              end_ptr_r <= wr_ptr_r;
+              end_latched_r <= 1'b1;
+            end else if ((req_r.kind == SCAN_WINDOW) && window_ended) begin
+              end_ptr_r <= window_end_ptr;
+              end_latched_r <= 1'b1;
+            end
           end
           if (issue_read) begin
             scan_ptr_r <= scan_ptr_r + 1'b1;
@@ -367,10 +504,7 @@ module tw_group_buffer #(
     end else if (limit_capture) begin
       limit_r <= wr_ptr_r;
       limit_known_r <= 1'b1;
-    end else if ((state_r == STATE_START) && (req_r.kind == SCAN_WINDOW)) begin
-      limit_r <= start_ptr;
-      limit_known_r <= 1'b1;
-    end else if ((state_r == STATE_LIMIT) && !limit_known_r) begin
+    end else if ((state_r == STATE_LIMIT) && !limit_known_r && (req_r.kind == SCAN_FRAME)) begin
       if (entry_usable) begin
         limit_r <= index_rd_ptr;
         limit_known_r <= 1'b1;
@@ -382,25 +516,29 @@ module tw_group_buffer #(
   end
 
   // HEAD
-  // The head follows the scan but stops at the free limit, so the next scan can
-  // rewind to its own index entry.
+  // A frame scan frees what it has read up to the free limit, so the next scan
+  // can rewind to its own index entry. In event mode the head follows the
+  // oldest held window start, or the stale horizon once no window is held.
   ptr_t head_nxt;
   logic head_load;
+  logic frame_run;
+  logic window_move;
   logic stale_move;
+
+  assign frame_run = (state_r == STATE_RUN) && (req_r.kind == SCAN_FRAME);
+  assign window_move = cursor_event && window_held && ((held_start_ptr - head_r) <= used);
+  assign stale_move = stale_valid_r && entry_usable && !window_held && !take_valid_r;
+  assign head_load = frame_run || window_move || stale_move;
 
   always_comb begin
     head_nxt = scan_ptr_r;
     if (limit_known_r && ((scan_ptr_r - head_r) > (limit_r - head_r))) begin
       head_nxt = limit_r;
     end
-    if (state_r != STATE_RUN) begin
-      head_nxt = stale_move ? index_rd_ptr : head_r;
+    if (!frame_run) begin
+      head_nxt = window_move ? held_start_ptr : index_rd_ptr;
     end
   end
-
-  // Waiting for a trigger, the head moves up to the stale horizon.
-  assign stale_move = stale_valid_r && entry_usable;
-  assign head_load = (state_r == STATE_RUN) || stale_move;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -574,6 +712,22 @@ module tw_group_buffer #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_marker |=> req_r.seq == $past(
       req_r.seq
   ) + 1'b1);
+
+  a_window_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_valid_r |-> (win_wr_r - win_rd_r) < (WINDOW_W + 1)'(WINDOW_DEPTH));
+
+  a_window_scan_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != STATE_WAIT) && (req_r.kind == SCAN_WINDOW) |-> window_held);
+
+  a_window_end_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (win_end_r - win_rd_r) <= (win_wr_r - win_rd_r));
+
+  a_held_start_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cursor_event && window_held |-> (held_start_ptr - head_r) <= used);
 
   a_ready_means_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -54,7 +54,8 @@ package tw_pkg;
   localparam int FIFO_DEPTH = 8;
   localparam int BUF_DEPTH = 512;
   localparam int BUF_ADDR_W = 9;
-  localparam int INDEX_STEP = 64;  // cycles between time index entries
+  localparam int INDEX_STEP = 128;  // cycles between time index entries
+  localparam int INDEX_SLOTS = 128;  // reaches back past TRIG_LAT and TRIG_WIN
 
   // LOOKUP
   localparam int TBL_LATENCY = 4;  // table store request to response

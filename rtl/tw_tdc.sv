@@ -121,6 +121,9 @@ module tw_tdc #(
   logic [NUM_GROUPS+1:0] item_pop;
   logic [NUM_GROUPS-1:0] stale_valid;
   logic [BUF_STAMP_W-1:0] stale_stamp;
+  logic window_valid;
+  logic [BUF_STAMP_W-1:0] window_start;
+  logic [BUF_STAMP_W-1:0] window_stop;
   readout_e record_readout;
   logic [STAMP_W-1:0] switch_stamp;
   logic switch_recent;
@@ -142,6 +145,9 @@ module tw_tdc #(
       .i_item_pop     (item_pop),
       .o_stale_valid  (stale_valid),
       .o_stale_stamp  (stale_stamp),
+      .o_window_valid (window_valid),
+      .o_window_start (window_start),
+      .o_window_stop  (window_stop),
       .o_readout      (record_readout),
       .o_switch_stamp (switch_stamp),
       .o_switch_recent(switch_recent)
@@ -186,6 +192,9 @@ module tw_tdc #(
         .o_item_pop     (item_pop[group]),
         .i_stale_valid  (stale_valid[group]),
         .i_stale_stamp  (stale_stamp),
+        .i_window_valid (window_valid),
+        .i_window_start (window_start),
+        .i_window_stop  (window_stop),
         .i_readout      (record_readout),
         .i_switch_stamp (switch_stamp),
         .i_switch_recent(switch_recent),

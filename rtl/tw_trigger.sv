@@ -21,6 +21,10 @@ module tw_trigger #(
     // stale horizon for the group buffers
     output logic                          [     NUM_GROUPS-1:0] o_stale_valid,
     output logic                      [tw_pkg::BUF_STAMP_W-1:0] o_stale_stamp,
+    // windows as they are released, for the group buffers to take in
+    output logic                                                o_window_valid,
+    output logic                      [tw_pkg::BUF_STAMP_W-1:0] o_window_start,
+    output logic                      [tw_pkg::BUF_STAMP_W-1:0] o_window_stop,
     // readout mode of the records, for the full-buffer policy
     output tw_pkg::readout_e                                    o_readout,
     output logic                          [tw_pkg::STAMP_W-1:0] o_switch_stamp,
@@ -318,6 +322,30 @@ module tw_trigger #(
       end
     end
   end
+
+  // Released windows
+  logic   window_valid_r;
+  stamp_t window_start_r;
+  stamp_t window_stop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_valid_r <= 1'b0;
+    end else begin
+      window_valid_r <= release_now && (rel_item.kind == ITEM_EVENT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (release_now) begin
+      window_start_r <= rel_item.start;
+      window_stop_r  <= rel_item.stop;
+    end
+  end
+
+  assign o_window_valid = window_valid_r;
+  assign o_window_start = window_start_r;
+  assign o_window_stop  = window_stop_r;
 
   // Occupancy is set by the reader furthest behind: distances in one stage,
   // their maximum as a tree in the next.
