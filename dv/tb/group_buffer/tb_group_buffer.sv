@@ -33,6 +33,10 @@ module tb_group_buffer;
   int trig_gap = 0;  // quiet cycles without triggers in the middle of the run
   longint count_start = 0;  // count after reset, to put the stamp wrap inside a run
   int never_full = 0;  // fail when the buffer ever refuses a hit
+  int stale_hold = 1;  // the stale horizon stops at the oldest window not yet released
+  int trig_burst = 0;  // a trigger every eight cycles while a stall lasts
+  int blocked_drop = 1;  // drop records held back by a blocked buffer, as the group does
+  int expect_blocked = 0;
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -50,6 +54,11 @@ module tb_group_buffer;
   logic item_pop;
   logic stale_valid;
   logic [BUF_STAMP_W-1:0] stale_stamp;
+  logic window_valid;
+  logic [BUF_STAMP_W-1:0] window_start;
+  logic [BUF_STAMP_W-1:0] window_stop;
+  logic blocked;
+  logic [STAMP_W-1:0] blocked_stop;
 
   tw_group_buffer u_dut (
       .i_clk         (clk),
@@ -68,7 +77,12 @@ module tb_group_buffer;
       .i_item        (item),
       .o_item_pop    (item_pop),
       .i_stale_valid (stale_valid),
-      .i_stale_stamp (stale_stamp)
+      .i_stale_stamp (stale_stamp),
+      .i_window_valid(window_valid),
+      .i_window_start(window_start),
+      .i_window_stop (window_stop),
+      .o_blocked     (blocked),
+      .o_blocked_stop(blocked_stop)
   );
 
   always #1 clk = ~clk;
@@ -98,8 +112,8 @@ module tb_group_buffer;
   longint now;
 
   // WINDOW MODEL
-  // A window is [start, stop) in full cycles. The buffer's queue port sees a
-  // window once it has ended, as the trigger unit releases it.
+  // A window is [start, stop) in full cycles. It is released once it has
+  // ended, and the buffer's queue port shows it from the cycle after.
   typedef struct {
     longint start;
     longint stop;
@@ -112,6 +126,8 @@ module tb_group_buffer;
   } seen_t;
 
   window_t window_q[$];  // not yet popped by the buffer
+  window_t pending_q[$];  // not yet released
+  int released_ahead = 0;  // released windows in window_q
   window_t open_q[$];  // popped or pending, in order, not yet checked
   seen_t seen_q[$];  // every presented hit still reachable by a window
   grp_word_t got_q[$];  // words of the open window
@@ -128,6 +144,7 @@ module tb_group_buffer;
   int hits_cut = 0;  // pending when a reset hit
   int markers_checked = 0;
   int age_drops = 0;
+  int blocked_drops = 0;
   int ready_low_cycles = 0;
   int stall_left = 0;
   longint worst_mark = 0;
@@ -263,14 +280,20 @@ module tb_group_buffer;
 
   // Triggers, the queue port and the stale horizon, driven between clock edges
   task automatic window_cycle(bit traffic);
+    bit fire;
     if (pop_seen) begin
       if (!token_sent) token_sent = 1'b1;
-      else void'(window_q.pop_front());
+      else begin
+        void'(window_q.pop_front());
+        released_ahead--;
+      end
       pop_seen = 1'b0;
     end
     // At most TRIG_DEPTH triggers wait for their event, as in the trigger FIFO
-    if (traffic && !(trig_gap != 0 && total >= cycles / 3 && total < cycles / 3 + trig_gap)
-        && $urandom_range(999) < trig_rate && open_q.size() < TRIG_DEPTH) begin
+    fire = traffic && !(trig_gap != 0 && total >= cycles / 3 && total < cycles / 3 + trig_gap)
+        && $urandom_range(999) < trig_rate;
+    if (trig_burst != 0 && stall_left > stall_max / 8) fire = traffic && (now % 8 == 0);
+    if (fire && open_q.size() < TRIG_DEPTH) begin
       // Windows are cut at the switch to events, taken at the run's start
       window_t win;
       win.start = now - trig_lat;
@@ -279,6 +302,7 @@ module tb_group_buffer;
       if (win.stop < win.start) win.stop = win.start;
       win.release_at = ((win.stop > now) ? win.stop : now) + 2;
       window_q.push_back(win);
+      pending_q.push_back(win);
       open_q.push_back(win);
       windows_made++;
     end
@@ -295,15 +319,33 @@ module tb_group_buffer;
       item.kind = ITEM_TO_EVENTS;
       // The buffer leaves reset at frame 0 whatever the count says.
       item.number = '0;
-    end else if (window_q.size() != 0 && window_q[0].release_at <= now) begin
+    end else if (released_ahead != 0) begin
       item_valid = 1'b1;
       item.kind = ITEM_EVENT;
       item.start = BUF_STAMP_W'(window_q[0].start);
       item.stop = BUF_STAMP_W'(window_q[0].stop);
       item.trig_win = TRIG_WIN_W'(trig_win);
     end
-    stale_valid = token_sent && (window_q.size() == 0);
-    stale_stamp = BUF_STAMP_W'(now - trig_lat - STALE_MARGIN);
+    window_valid = 1'b0;
+    window_start = BUF_STAMP_W'($urandom);
+    window_stop = BUF_STAMP_W'($urandom);
+    if (pending_q.size() != 0 && pending_q[0].release_at <= now) begin
+      window_valid = 1'b1;
+      window_start = BUF_STAMP_W'(pending_q[0].start);
+      window_stop = BUF_STAMP_W'(pending_q[0].stop);
+      void'(pending_q.pop_front());
+      released_ahead++;
+    end
+    // A group that has read every released window may free what lies before
+    // the horizon, which stops at the oldest window still waiting for its end.
+    stale_valid = token_sent && (released_ahead == 0) && !window_valid;
+    begin
+      longint horizon = now - trig_lat - STALE_MARGIN;
+      if (stale_hold != 0 && pending_q.size() != 0 && pending_q[0].start < horizon) begin
+        horizon = pending_q[0].start;
+      end
+      stale_stamp = BUF_STAMP_W'(horizon);
+    end
   endtask
 
   always @(posedge clk) begin
@@ -409,6 +451,20 @@ module tb_group_buffer;
         age_drops++;
       end
     end
+    // A record that the blocked buffer could only take after the oldest held
+    // window's end is dropped, as the group drops it.
+    if (!ready && blocked && blocked_drop != 0) begin
+      for (int i = 0; i < CHANNELS; i++) begin
+        int ch = (rr_next + i) % CHANNELS;
+        if (fifo_q[ch].size() != 0
+            && $signed(STAMP_W'(fifo_q[ch][0].stamp) - blocked_stop) < 0) begin
+          void'(fifo_q[ch].pop_front());
+          blocked_drops++;
+          rr_next = (ch + 1) % CHANNELS;
+          break;
+        end
+      end
+    end
     if (ready) begin
       for (int i = 0; i < CHANNELS; i++) begin
         int ch = (rr_next + i) % CHANNELS;
@@ -485,6 +541,10 @@ module tb_group_buffer;
     void'($value$plusargs("trig_gap=%d", trig_gap));
     void'($value$plusargs("count_start=%d", count_start));
     void'($value$plusargs("never_full=%d", never_full));
+    void'($value$plusargs("stale_hold=%d", stale_hold));
+    void'($value$plusargs("trig_burst=%d", trig_burst));
+    void'($value$plusargs("blocked_drop=%d", blocked_drop));
+    void'($value$plusargs("expect_blocked=%d", expect_blocked));
     if (windows != 0 && (resets != 0 || reset_cycle != 0)) begin
       $fatal(1, "window runs take no resets");
     end
@@ -518,6 +578,9 @@ module tb_group_buffer;
     item = '0;
     stale_valid = 1'b0;
     stale_stamp = '0;
+    window_valid = 1'b0;
+    window_start = '0;
+    window_stop = '0;
     pop_seen = 1'b0;
     token_sent = (windows == 0);
     clear_model();
@@ -594,6 +657,10 @@ module tb_group_buffer;
       $error("%0d hits aged out in a lossless run", age_drops);
       errors++;
     end
+    if (expect_blocked != 0 && blocked_drops == 0) begin
+      $error("no record was dropped at a blocked buffer");
+      errors++;
+    end
     if (expect_full != 0 && ready_low_cycles == 0) begin
       $error("the buffer never filled");
       errors++;
@@ -616,7 +683,8 @@ module tb_group_buffer;
     end
     $display("hits sent %0d, checked %0d, cut by reset %0d, markers %0d", hits_sent, hits_checked,
              hits_cut, markers_checked);
-    $display("age drops %0d, ready low %0d cycles", age_drops, ready_low_cycles);
+    $display("age drops %0d, blocked drops %0d, ready low %0d cycles", age_drops, blocked_drops,
+             ready_low_cycles);
     if (hits_sent != hits_checked + hits_cut) begin
       $error("%0d hits sent, %0d checked and %0d cut by reset", hits_sent, hits_checked, hits_cut);
       errors++;
