@@ -471,24 +471,45 @@ In the corner where 32 places are taken (the stream stalled for many frames
 while the mode keeps changing), the mode change takes effect at the next
 boundary with a free place.
 
-Each group reads an event from the time index entry at or before the
-window start up to its write pointer at the moment it has passed the window
-end or starts the read, whichever is later, at one hit a cycle. While a
-group has no window to read, its buffer frees every hit stamped more than
-TRIG_LAT + 16 cycles before the current cycle, at the resolution of the
-time index (64 cycles), but none at or after the start of a window that
-waits for its end. Hits of a window are freed when the group moves on to a
-later window.
+Each group keeps its hits in a latency buffer of 512 hits, in the order
+they arrive. A time index records the buffer's write pointer at the start
+of every 128-cycle slot, over the last 128 slots. When a window is
+released, each group takes from the index the pointer at the start of the
+window's slot and holds it with the window. When the group has passed the
+window end, it holds its write pointer as the window's stop. The group
+reads the event from the held start to the held stop at one hit a cycle.
+The read therefore covers the window's own hits plus at most one slot and
+the hits that reached the buffer out of time order around the window's
+edges. A group holds up to 16 windows, one for each trigger that can wait.
 
-The latency buffer holds 512 hits per group. Triggered operation is
-lossless only while a group's hit rate times (TRIG_LAT + TRIG_WIN + 64)
-stays below about 420 hits. At TRIG_LAT 5750 and TRIG_WIN 575 that is about
-4.5 MHz per channel. Triggers that come faster than their events can be
-read add their waiting time to that span. Above that limit, or while the stream is stalled, a
-record taken in triggered mode that finds its group's buffer full waits in
-its channel FIFO, and hits that find a channel FIFO full are dropped and
-counted lost. The choice between dropping (triggerless) and waiting
-(triggered) follows the readout mode in force at the record's own cycle.
+The buffer frees hits from its oldest end only. While a group holds
+windows, no hit at or after the oldest held start is freed. While it holds
+none, the buffer frees every hit stamped more than TRIG_LAT + 16 cycles
+before the current cycle, at the resolution of the index, but none at or
+after the start of a window that waits for its end. The held pointers do
+not depend on how long the events then wait for the stream.
+
+Triggered operation is lossless while a group's hit rate times
+(TRIG_LAT + TRIG_WIN + the output time of the events queued ahead) stays
+below about 420 hits. The output time of the events queued ahead is the
+time the stream takes to send the events of earlier triggers that are still
+waiting when a window starts. At TRIG_LAT 5750 and TRIG_WIN 575:
+
+- with no events queued, the limit is about 4.7 MHz per channel on a group
+  of eight channels;
+- a burst of 16 triggers at 4 MHz per channel stays lossless on one group,
+  because its events add about 600 cycles of output;
+- on 64 channels the same burst adds about 16 x 287 cycles of stream time,
+  about 600 live hits a group, so hits are lost and every loss is counted.
+
+A record taken in triggerless mode that finds its group's buffer full is
+dropped and counted lost at once. A record taken in triggered mode waits in
+its channel FIFO while the buffer can still free an entry for it. It is
+dropped and counted lost at once when the oldest window its group holds
+has not yet been passed and the record's cycle lies before that window's
+end, because the buffer then frees nothing until the record itself is
+gone. The readout mode that decides is the one in force at the record's
+own cycle. Hits that find a channel FIFO full are dropped and counted lost.
 
 Lost hits
 ~~~~~~~~~
@@ -502,8 +523,9 @@ one trailer, when:
   edges;
 - it has waited 2^14 cycles in its channel FIFO, or, taken in triggered
   mode, at the entry of its group's full buffer;
-- it was taken in triggerless mode and its group's buffer is full, which
-  happens only when the stream has been stalled for thousands of cycles;
+- it finds its group's buffer full and the full-buffer rule of triggered
+  events drops it, which in triggerless mode happens only when the stream
+  has been stalled for thousands of cycles;
 - its frame or event was closed before it reached the merger.
 
 Every hit found by the front end is sent exactly once in its frame, or once
@@ -961,8 +983,15 @@ Limits
      - 511 cycles
    * - TRIG_LAT, TRIG_WIN
      - 8,191 and 4,095 cycles
+   * - latency buffer
+     - 512 hits a group
+   * - time index
+     - 128 slots of 128 cycles
+   * - windows held by a group
+     - 16
    * - triggered, lossless
-     - group hit rate x (TRIG_LAT + TRIG_WIN + 64) below about 420 hits
+     - group hit rate x (TRIG_LAT + TRIG_WIN + output time of the events
+       queued ahead) below about 420 hits
    * - triggers waiting for their event
      - 16
    * - event close
