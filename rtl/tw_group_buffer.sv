@@ -249,26 +249,38 @@ module tw_group_buffer #(
   // SPAN COMPLETION
   // The oldest stamp is widened one stage after the input register, so it is
   // compared against a write pointer that holds every hit delivered before it.
-  stamp_t oldest_r;
-  logic   passed_r;
+  stamp_t                   oldest_r;
+  logic                     passed_r;
+  logic                     slot_passed_r;  // the current slot's start is passed
+  logic   [INDEX_SLOTS-1:0] index_passed_r;  // the entry holds every hit of the slot before
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oldest_r <= '0;
       passed_r <= 1'b0;
+      slot_passed_r <= 1'b0;
+      index_passed_r <= '0;
     end else begin
       oldest_r <= widen(in_oldest_r, in_count_r);
       passed_r <= at_or_after(oldest_r, req_r.stop);
+      slot_passed_r <= at_or_after(oldest_r, {in_count_r[STAMP_W-1:STEP_W], {STEP_W{1'b0}}});
+      if (index_load) begin
+        index_passed_r[index_waddr] <= slot_passed_r;
+      end
     end
   end
 
   // HELD WINDOWS
   // A released window takes its start pointer from the index at once, while
-  // the entry is still live, and its stop pointer when span completion passes
-  // its end. Windows are taken in, ended and scanned in trigger order.
-  logic   [WINDOW_W:0]   win_wr_r;
-  logic   [WINDOW_W:0]   win_end_r;  // next window to end
-  logic   [WINDOW_W:0]   win_rd_r;  // window being scanned or next
+  // the entry is still live. Its stop pointer is the write pointer when span
+  // completion passes its end. A window whose end was passed before it came
+  // in takes the entry two slot starts after its last cycle instead, when
+  // that entry was loaded after its slot start was passed, or else the
+  // write pointer at once.
+  logic   [  WINDOW_W:0] win_wr_r;
+  logic   [  WINDOW_W:0] win_end_r;  // next window to test for its end
+  logic   [  WINDOW_W:0] win_rd_r;  // window being scanned or next
+  logic   [WINDOW_DEPTH-1:0] win_ended_r;
   ptr_t                  win_start_ptr_r [WINDOW_DEPTH];
   ptr_t                  win_stop_ptr_r  [WINDOW_DEPTH];
   stamp_t                win_stop_r      [WINDOW_DEPTH];
@@ -276,9 +288,19 @@ module tw_group_buffer #(
   logic                  take_written_r;
   ptr_t                  take_ptr_r;
   stamp_t                take_stop_r;
+  logic                  take_passed_r;
+  logic                  take_stop_usable_r;
+  ptr_t                  take_stop_entry_r;
   ptr_t                  take_start_ptr;
+  ptr_t                  take_stop_ptr;
   slot_t                 take_slot;
+  slot_t                 take_stop_slot;
+  // verilator lint_off UNUSEDSIGNAL
+  // A window's last cycle is looked up at index resolution.
+  stamp_t                window_last;
+  // verilator lint_on UNUSEDSIGNAL
   logic                  end_pass_r;
+  logic                  end_skip;
   logic                  window_held;
   logic                  window_ended;
   logic                  end_waiting;
@@ -289,17 +311,22 @@ module tw_group_buffer #(
   logic   [WINDOW_W-1:0] win_wr_slot;
 
   assign take_slot = i_window_start[STAMP_W-1:STEP_W];
+  assign window_last = i_window_stop - 1'b1;
+  assign take_stop_slot = window_last[STAMP_W-1:STEP_W] + SLOT_W'(2);
   assign win_rd_slot = win_rd_r[WINDOW_W-1:0];
   assign win_end_slot = win_end_r[WINDOW_W-1:0];
   assign win_wr_slot = win_wr_r[WINDOW_W-1:0];
   assign window_held = (win_rd_r != win_wr_r);
-  assign window_ended = (win_rd_r != win_end_r);
+  assign window_ended = win_ended_r[win_rd_slot];
   assign end_waiting = (win_end_r != win_wr_r);
+  assign end_skip = end_waiting && win_ended_r[win_end_slot];
   assign held_start_ptr = win_start_ptr_r[win_rd_slot];
 
   // An entry that is not live any more gives the head instead, which the
   // scan may then read from without loss.
   assign take_start_ptr = (take_written_r && ((take_ptr_r - head_r) <= used)) ? take_ptr_r : head_r;
+  assign take_stop_ptr = (take_stop_usable_r && ((take_stop_entry_r - head_r) <= used))
+      ? take_stop_entry_r : wr_ptr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,6 +341,10 @@ module tw_group_buffer #(
       take_written_r <= slot_written(take_slot, last_slot_r, loads_r);
       take_ptr_r <= index_r[take_slot[INDEX_W-1:0]];
       take_stop_r <= i_window_stop;
+      take_passed_r <= at_or_after(oldest_r, i_window_stop);
+      take_stop_usable_r <= slot_written(take_stop_slot, last_slot_r, loads_r)
+          && index_passed_r[take_stop_slot[INDEX_W-1:0]];
+      take_stop_entry_r <= index_r[take_stop_slot[INDEX_W-1:0]];
     end
   end
 
@@ -322,25 +353,34 @@ module tw_group_buffer #(
       win_start_ptr_r[win_wr_slot] <= take_start_ptr;
       win_stop_r[win_wr_slot] <= take_stop_r;
     end
-    if (end_pass_r) begin
+    if (take_valid_r && take_passed_r) begin
+      win_stop_ptr_r[win_wr_slot] <= take_stop_ptr;
+    end else if (end_pass_r) begin
       win_stop_ptr_r[win_end_slot] <= wr_ptr_r;
     end
   end
 
-  // The pass test is registered like the frame end, and one window ends
-  // every other cycle, so each test sees the window it ends.
+  // The pass test is registered like the frame end, and the test pointer
+  // moves on only after it, so each test sees the window it ends. Windows
+  // that came in ended are stepped over.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       win_wr_r <= '0;
       win_end_r <= '0;
       win_rd_r <= '0;
+      win_ended_r <= '0;
       end_pass_r <= 1'b0;
     end else begin
-      end_pass_r <= !end_pass_r && end_waiting && at_or_after(oldest_r, win_stop_r[win_end_slot]);
+      end_pass_r <= !end_pass_r && end_waiting && !win_ended_r[win_end_slot]
+          && at_or_after(oldest_r, win_stop_r[win_end_slot]);
       if (take_valid_r) begin
         win_wr_r <= win_wr_r + 1'b1;
+        win_ended_r[win_wr_slot] <= take_passed_r;
       end
       if (end_pass_r) begin
+        win_ended_r[win_end_slot] <= 1'b1;
+      end
+      if (end_pass_r || end_skip) begin
         win_end_r <= win_end_r + 1'b1;
       end
       if (window_done) begin
