@@ -473,14 +473,23 @@ boundary with a free place.
 
 Each group keeps its hits in a latency buffer of 512 hits, in the order
 they arrive. A time index records the buffer's write pointer at the start
-of every 128-cycle slot, over the last 128 slots. When a window is
-released, each group takes from the index the pointer at the start of the
-window's slot and holds it with the window. When the group has passed the
-window end, it holds its write pointer as the window's stop. The group
-reads the event from the held start to the held stop at one hit a cycle.
-The read therefore covers the window's own hits plus at most one slot and
-the hits that reached the buffer out of time order around the window's
-edges. A group holds up to 16 windows, one for each trigger that can wait.
+of every 128-cycle slot, over the last 128 slots, and whether the group had
+then passed the start of the slot before. When a window is released, each
+group takes from the index the pointer at the start of the window's slot
+and holds it as the window's start. The window's stop is held as follows:
+
+- a group that passes the window end after the release holds its write
+  pointer at that moment;
+- a group that had passed the window end before the release holds the
+  index pointer at the second slot start after the window's last cycle,
+  when that entry exists and the group had passed the slot start before
+  it, and otherwise its write pointer at the release.
+
+The group reads the event from the held start to the held stop at one hit
+a cycle. The read covers the window's own hits, at most one slot before
+the window, at most two slots after it, and the hits that reached the
+buffer out of time order around the window's edges. A group holds up to
+16 windows, one for each trigger that can wait.
 
 The buffer frees hits from its oldest end only. While a group holds
 windows, no hit at or after the oldest held start is freed. While it holds
