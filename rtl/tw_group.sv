@@ -4,44 +4,44 @@ module tw_group #(
     parameter int CHANNELS = tw_pkg::GROUP_CHANNELS,
     parameter int FIRST_CHANNEL = 0
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_test_mode,
-    input  logic              [         tw_pkg::COUNT_W-1:0] i_count,
-    input  logic              [       CHANNELS*NUM_TAPS-1:0] i_snapshot,
-    input  logic              [                CHANNELS-1:0] i_activity,
+    input  logic                                                            i_clk,
+    input  logic                                                            i_rst_n,
+    input  logic                                                            i_test_mode,
+    input  logic              [    tw_pkg::COUNT_W-1:0]                     i_count,
+    input  logic              [  CHANNELS*NUM_TAPS-1:0]                     i_snapshot,
+    input  logic              [           CHANNELS-1:0]                     i_activity,
     // active configuration, shared fields and channel enables
-    input  tw_pkg::fe_cfg_t                                  i_fe_cfg,
-    input  logic              [                CHANNELS-1:0] i_ch_en,
-    input  logic                                             i_idle_gate,
-    input  logic              [          tw_pkg::IDLE_W-1:0] i_idle_cycles,
+    input  tw_pkg::fe_cfg_t                                                 i_fe_cfg,
+    input  logic              [           CHANNELS-1:0]                     i_ch_en,
+    input  logic                                                            i_idle_gate,
+    input  logic              [     tw_pkg::IDLE_W-1:0]                     i_idle_cycles,
     // table store
-    output tw_pkg::tbl_req_t                                 o_tbl_req,
-    input  tw_pkg::tbl_rsp_t                                 i_tbl_rsp,
+    output tw_pkg::tbl_req_t                                                o_tbl_req,
+    input  tw_pkg::tbl_rsp_t                                                i_tbl_rsp,
     // merger
-    output logic                                             o_word_valid,
-    output tw_pkg::grp_word_t                                o_word,
-    input  logic                                             i_word_ready,
+    output logic                                                            o_word_valid,
+    output tw_pkg::grp_word_t                                               o_word,
+    input  logic                                                            i_word_ready,
     // readout queue and readout mode
-    input  logic                                             i_item_valid,
-    input  tw_pkg::item_t                                    i_item,
-    output logic                                             o_item_pop,
-    input  logic                                             i_stale_valid,
-    input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp,
-    input  logic                                             i_window_valid,
-    input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_window_start,
-    input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_window_stop,
-    input  tw_pkg::readout_e                                 i_readout,
-    input  logic              [         tw_pkg::STAMP_W-1:0] i_switch_stamp,
-    input  logic                                             i_switch_recent,
+    input  logic                                                            i_item_valid,
+    input  tw_pkg::item_t                                                   i_item,
+    output logic                                                            o_item_pop,
+    input  logic                                                            i_stale_valid,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_stale_stamp,
+    input  logic                                                            i_window_valid,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_window_start,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_window_stop,
+    input  tw_pkg::readout_e                                                i_readout,
+    input  logic              [    tw_pkg::STAMP_W-1:0]                     i_switch_stamp,
+    input  logic                                                            i_switch_recent,
     // status
-    output logic              [CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
-    output logic              [                CHANNELS-1:0] o_enc_err,
-    output logic              [                CHANNELS-1:0] o_gated,
+    output logic              [           CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
+    output logic              [           CHANNELS-1:0]                     o_enc_err,
+    output logic              [           CHANNELS-1:0]                     o_gated,
     // code-density engine
-    output logic                                             o_snoop_valid,
-    output logic              [          tw_pkg::CHAN_W-1:0] o_snoop_channel,
-    output logic              [          tw_pkg::CODE_W-1:0] o_snoop_code
+    output logic                                                            o_snoop_valid,
+    output logic              [     tw_pkg::CHAN_W-1:0]                     o_snoop_channel,
+    output logic              [     tw_pkg::CODE_W-1:0]                     o_snoop_code
 );
 
   import tw_pkg::*;
@@ -189,7 +189,7 @@ module tw_group #(
     end
   end
 
-  assign discard = arb_valid && !buf_ready && rec_held_r && rec_drop_r;
+  assign discard   = arb_valid && !buf_ready && rec_held_r && rec_drop_r;
   assign arb_ready = lookup_ready || discard;
 
   // LOOKUP

@@ -6,37 +6,37 @@ module tw_group_buffer #(
     parameter int WINDOW_DEPTH = tw_pkg::TRIG_DEPTH,  // power of two
     parameter int QUEUE_DEPTH = 8
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_clk_write,     // the group's gated clock
-    input  logic                                    i_rst_n,
-    input  logic              [tw_pkg::COUNT_W-1:0] i_count,
-    input  logic                                    i_hit_valid,
-    input  tw_pkg::conv_hit_t                       i_hit,
-    output logic                                    o_ready,
-    output logic                                    o_write_busy,
-    input  logic              [tw_pkg::STAMP_W-1:0] i_oldest_stamp,
-    output logic                                    o_word_valid,
-    output tw_pkg::grp_word_t                       o_word,
-    input  logic                                    i_word_ready,
+    input  logic                                        i_clk,
+    input  logic                                        i_clk_write,     // the group's gated clock
+    input  logic                                        i_rst_n,
+    input  logic              [    tw_pkg::COUNT_W-1:0] i_count,
+    input  logic                                        i_hit_valid,
+    input  tw_pkg::conv_hit_t                           i_hit,
+    output logic                                        o_ready,
+    output logic                                        o_write_busy,
+    input  logic              [    tw_pkg::STAMP_W-1:0] i_oldest_stamp,
+    output logic                                        o_word_valid,
+    output tw_pkg::grp_word_t                           o_word,
+    input  logic                                        i_word_ready,
     // readout queue
-    input  logic                                    i_item_valid,
-    input  tw_pkg::item_t                           i_item,
-    output logic                                    o_item_pop,
-    input  logic                                    i_stale_valid,
+    input  logic                                        i_item_valid,
+    input  tw_pkg::item_t                               i_item,
+    output logic                                        o_item_pop,
+    input  logic                                        i_stale_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The stale horizon is used at index resolution.
-    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp,
     // verilator lint_on UNUSEDSIGNAL
     // windows released by the trigger unit
-    input  logic                                    i_window_valid,
+    input  logic                                        i_window_valid,
     // verilator lint_off UNUSEDSIGNAL
     // A window start is looked up at index resolution.
-    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_window_start,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0] i_window_start,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [tw_pkg::BUF_STAMP_W-1:0] i_window_stop,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0] i_window_stop,
     // full-buffer policy
-    output logic                                    o_blocked,
-    output logic              [tw_pkg::STAMP_W-1:0] o_blocked_stop
+    output logic                                        o_blocked,
+    output logic              [    tw_pkg::STAMP_W-1:0] o_blocked_stop
 );
 
   // WIDTHS AND TYPES
@@ -168,11 +168,11 @@ module tw_group_buffer #(
   // it a few cycles after the boundary. Entries are written in slot order, so
   // an entry holds the slot asked for when that slot is among the last loads,
   // and no tag is stored.
-  ptr_t                 index_r     [INDEX_SLOTS];
-  slot_t                last_slot_r;  // slot of the newest entry
-  logic   [INDEX_W:0]   loads_r;  // entries written since reset, saturating
-  logic                 index_load;
-  logic   [INDEX_W-1:0] index_waddr;
+  ptr_t                index_r                                             [INDEX_SLOTS];
+  slot_t               last_slot_r;  // slot of the newest entry
+  logic  [  INDEX_W:0] loads_r;  // entries written since reset, saturating
+  logic                index_load;
+  logic  [INDEX_W-1:0] index_waddr;
 
   function automatic logic slot_written(input slot_t slot, input slot_t last,
                                         input logic [INDEX_W:0] loads);
@@ -206,17 +206,17 @@ module tw_group_buffer #(
   end
 
   // Scan and stale read, with its own stage
-  scan_state_e         state_r;
-  scan_req_t           req_r;
-  slot_t               read_slot;
-  logic                index_read;
-  logic                index_rd_valid_r;
-  ptr_t                index_rd_ptr;
+  scan_state_e state_r;
+  scan_req_t   req_r;
+  slot_t       read_slot;
+  logic        index_read;
+  logic        index_rd_valid_r;
+  ptr_t        index_rd_ptr_r;
 
   // While waiting in event mode the port looks up the stale horizon.
-  logic stale_valid_r;
-  logic cursor_valid;
-  logic cursor_event;
+  logic        stale_valid_r;
+  logic        cursor_valid;
+  logic        cursor_event;
 
   always_comb begin
     case (state_r)
@@ -242,7 +242,7 @@ module tw_group_buffer #(
 
   always_ff @(posedge i_clk) begin
     if (index_read) begin
-      index_rd_ptr <= index_r[read_slot[INDEX_W-1:0]];
+      index_rd_ptr_r <= index_r[read_slot[INDEX_W-1:0]];
     end
   end
 
@@ -277,38 +277,38 @@ module tw_group_buffer #(
   // in takes the entry two slot starts after its last cycle instead, when
   // that entry was loaded after its slot start was passed, or else the
   // write pointer at once.
-  logic   [  WINDOW_W:0] win_wr_r;
-  logic   [  WINDOW_W:0] win_end_r;  // next window to test for its end
-  logic   [  WINDOW_W:0] win_rd_r;  // window being scanned or next
+  logic   [      WINDOW_W:0] win_wr_r;
+  logic   [      WINDOW_W:0] win_end_r;  // next window to test for its end
+  logic   [      WINDOW_W:0] win_rd_r;  // window being scanned or next
   logic   [WINDOW_DEPTH-1:0] win_ended_r;
-  ptr_t                  win_start_ptr_r [WINDOW_DEPTH];
-  ptr_t                  win_stop_ptr_r  [WINDOW_DEPTH];
-  stamp_t                win_stop_r      [WINDOW_DEPTH];
-  logic                  take_valid_r;
-  logic                  take_written_r;
-  ptr_t                  take_ptr_r;
-  stamp_t                take_stop_r;
-  logic                  take_passed_r;
-  logic                  take_stop_usable_r;
-  ptr_t                  take_stop_entry_r;
-  ptr_t                  take_start_ptr;
-  ptr_t                  take_stop_ptr;
-  slot_t                 take_slot;
-  slot_t                 take_stop_slot;
+  ptr_t                      win_start_ptr_r                               [WINDOW_DEPTH];
+  ptr_t                      win_stop_ptr_r                                [WINDOW_DEPTH];
+  stamp_t                    win_stop_r                                    [WINDOW_DEPTH];
+  logic                      take_valid_r;
+  logic                      take_written_r;
+  ptr_t                      take_ptr_r;
+  stamp_t                    take_stop_r;
+  logic                      take_passed_r;
+  logic                      take_stop_usable_r;
+  ptr_t                      take_stop_entry_r;
+  ptr_t                      take_start_ptr;
+  ptr_t                      take_stop_ptr;
+  slot_t                     take_slot;
+  slot_t                     take_stop_slot;
   // verilator lint_off UNUSEDSIGNAL
   // A window's last cycle is looked up at index resolution.
-  stamp_t                window_last;
+  stamp_t                    window_last;
   // verilator lint_on UNUSEDSIGNAL
-  logic                  end_pass_r;
-  logic                  end_skip;
-  logic                  window_held;
-  logic                  window_ended;
-  logic                  end_waiting;
-  logic                  window_done;
-  ptr_t                  held_start_ptr;
-  logic   [WINDOW_W-1:0] win_rd_slot;
-  logic   [WINDOW_W-1:0] win_end_slot;
-  logic   [WINDOW_W-1:0] win_wr_slot;
+  logic                      end_pass_r;
+  logic                      end_skip;
+  logic                      window_held;
+  logic                      window_ended;
+  logic                      end_waiting;
+  logic                      window_done;
+  ptr_t                      held_start_ptr;
+  logic   [    WINDOW_W-1:0] win_rd_slot;
+  logic   [    WINDOW_W-1:0] win_end_slot;
+  logic   [    WINDOW_W-1:0] win_wr_slot;
 
   assign take_slot = i_window_start[STAMP_W-1:STEP_W];
   assign window_last = i_window_stop - 1'b1;
@@ -342,8 +342,9 @@ module tw_group_buffer #(
       take_ptr_r <= index_r[take_slot[INDEX_W-1:0]];
       take_stop_r <= i_window_stop;
       take_passed_r <= at_or_after(oldest_r, i_window_stop);
-      take_stop_usable_r <= slot_written(take_stop_slot, last_slot_r, loads_r)
-          && index_passed_r[take_stop_slot[INDEX_W-1:0]];
+      take_stop_usable_r <= slot_written(
+          take_stop_slot, last_slot_r, loads_r
+      ) && index_passed_r[take_stop_slot[INDEX_W-1:0]];
       take_stop_entry_r <= index_r[take_stop_slot[INDEX_W-1:0]];
     end
   end
@@ -371,8 +372,9 @@ module tw_group_buffer #(
       win_ended_r <= '0;
       end_pass_r <= 1'b0;
     end else begin
-      end_pass_r <= !end_pass_r && end_waiting && !win_ended_r[win_end_slot]
-          && at_or_after(oldest_r, win_stop_r[win_end_slot]);
+      end_pass_r <= !end_pass_r && end_waiting && !win_ended_r[win_end_slot] && at_or_after(
+          oldest_r, win_stop_r[win_end_slot]
+      );
       if (take_valid_r) begin
         win_wr_r <= win_wr_r + 1'b1;
         win_ended_r[win_wr_slot] <= take_passed_r;
@@ -402,32 +404,32 @@ module tw_group_buffer #(
   end
 
   // SCAN CONTROL
-  ptr_t                  scan_ptr_r;
-  ptr_t                  end_ptr_r;
-  logic                  end_latched_r;
-  ptr_t                  limit_r;
-  logic                  limit_known_r;
-  ptr_t                  bound;
-  logic                  room;
-  logic                  issue_read;
-  logic                  issue_marker;
-  logic                  entry_usable;
-  ptr_t                  start_ptr;
-  logic                  limit_capture;
-  logic                  limit_lost;
+  ptr_t                            scan_ptr_r;
+  ptr_t                            end_ptr_r;
+  logic                            end_latched_r;
+  ptr_t                            limit_r;
+  logic                            limit_known_r;
+  ptr_t                            bound;
+  logic                            room;
+  logic                            issue_read;
+  logic                            issue_marker;
+  logic                            entry_usable;
+  ptr_t                            start_ptr;
+  logic                            limit_capture;
+  logic                            limit_lost;
   // verilator lint_off UNUSEDSIGNAL
   // Only the frame bits inside the buffer stamp name a frame's start.
-  logic [tw_pkg::FRAME_W-1:0] cursor_frame;
-  logic [tw_pkg::FRAME_W-1:0] cursor_frame_next;
+  logic      [tw_pkg::FRAME_W-1:0] cursor_frame;
+  logic      [tw_pkg::FRAME_W-1:0] cursor_frame_next;
   // verilator lint_on UNUSEDSIGNAL
-  logic                  load_req;
-  scan_req_t             cursor_req;
+  logic                            load_req;
+  scan_req_t                       cursor_req;
 
-  logic                  rd0_valid_r;
-  token_t                rd0_r;
-  logic                  rd1_valid_r;
-  token_t                rd1_r;
-  logic      [QUEUE_W:0] queue_count_r;
+  logic                            rd0_valid_r;
+  token_t                          rd0_r;
+  logic                            rd1_valid_r;
+  token_t                          rd1_r;
+  logic      [          QUEUE_W:0] queue_count_r;
 
   assign bound = end_latched_r ? end_ptr_r : wr_ptr_r;
   assign room = (CREDIT_W'(queue_count_r) + CREDIT_W'(rd0_valid_r) + CREDIT_W'(rd1_valid_r))
@@ -448,9 +450,9 @@ module tw_group_buffer #(
 
   // A looked-up entry is used only when it was written for this stamp and lies
   // between the head and the write pointer; otherwise the scan starts at the head.
-  assign entry_usable = index_rd_valid_r && ((index_rd_ptr - head_r) <= used);
+  assign entry_usable = index_rd_valid_r && ((index_rd_ptr_r - head_r) <= used);
   assign start_ptr = (req_r.kind == SCAN_WINDOW) ? held_start_ptr
-      : entry_usable ? index_rd_ptr : head_r;
+      : entry_usable ? index_rd_ptr_r : head_r;
 
   // Frame free limit: the write pointer at the frame end, taken live from the
   // write stage or from the index when the write stage is already past it.
@@ -479,12 +481,12 @@ module tw_group_buffer #(
     cursor_req.seq = req_r.seq;
     if (cursor_event) begin
       cursor_req.start = i_item.start;
-      cursor_req.stop = i_item.stop;
-      cursor_req.kind = SCAN_WINDOW;
+      cursor_req.stop  = i_item.stop;
+      cursor_req.kind  = SCAN_WINDOW;
     end else begin
       cursor_req.start = {cursor_frame[STAMP_W-CYCLE_W-1:0], {CYCLE_W{1'b0}}};
-      cursor_req.stop = cursor_req.start + stamp_t'(tw_pkg::FRAME_CYCLES);
-      cursor_req.kind = SCAN_FRAME;
+      cursor_req.stop  = cursor_req.start + stamp_t'(tw_pkg::FRAME_CYCLES);
+      cursor_req.kind  = SCAN_FRAME;
     end
   end
 
@@ -502,7 +504,7 @@ module tw_group_buffer #(
       case (state_r)
         STATE_WAIT: begin
           if (load_req) begin
-            req_r <= cursor_req;
+            req_r   <= cursor_req;
             state_r <= STATE_LOOKUP;
           end
         end
@@ -546,7 +548,7 @@ module tw_group_buffer #(
       limit_known_r <= 1'b1;
     end else if ((state_r == STATE_LIMIT) && !limit_known_r && (req_r.kind == SCAN_FRAME)) begin
       if (entry_usable) begin
-        limit_r <= index_rd_ptr;
+        limit_r <= index_rd_ptr_r;
         limit_known_r <= 1'b1;
       end else if (limit_lost) begin
         limit_r <= scan_ptr_r;
@@ -565,10 +567,10 @@ module tw_group_buffer #(
   logic window_move;
   logic stale_move;
 
-  assign frame_run = (state_r == STATE_RUN) && (req_r.kind == SCAN_FRAME);
+  assign frame_run   = (state_r == STATE_RUN) && (req_r.kind == SCAN_FRAME);
   assign window_move = cursor_event && window_held && ((held_start_ptr - head_r) <= used);
-  assign stale_move = stale_valid_r && entry_usable && !window_held && !take_valid_r;
-  assign head_load = frame_run || window_move || stale_move;
+  assign stale_move  = stale_valid_r && entry_usable && !window_held && !take_valid_r;
+  assign head_load   = frame_run || window_move || stale_move;
 
   always_comb begin
     head_nxt = scan_ptr_r;
@@ -576,7 +578,7 @@ module tw_group_buffer #(
       head_nxt = limit_r;
     end
     if (!frame_run) begin
-      head_nxt = window_move ? held_start_ptr : index_rd_ptr;
+      head_nxt = window_move ? held_start_ptr : index_rd_ptr_r;
     end
   end
 

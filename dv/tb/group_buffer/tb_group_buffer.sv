@@ -297,7 +297,7 @@ module tb_group_buffer;
       // Windows are cut at the switch to events, taken at the run's start
       window_t win;
       win.start = now - trig_lat;
-      win.stop = win.start + trig_win;
+      win.stop  = win.start + trig_win;
       if (win.start < count_start) win.start = count_start;
       if (win.stop < win.start) win.stop = win.start;
       win.release_at = ((win.stop > now) ? win.stop : now) + 2;
@@ -315,8 +315,8 @@ module tb_group_buffer;
     item = '0;
     item_valid = 1'b0;
     if (!token_sent) begin
-      item_valid = 1'b1;
-      item.kind = ITEM_TO_EVENTS;
+      item_valid  = 1'b1;
+      item.kind   = ITEM_TO_EVENTS;
       // The buffer leaves reset at frame 0 whatever the count says.
       item.number = '0;
     end else if (released_ahead != 0) begin
@@ -328,11 +328,11 @@ module tb_group_buffer;
     end
     window_valid = 1'b0;
     window_start = BUF_STAMP_W'($urandom);
-    window_stop = BUF_STAMP_W'($urandom);
+    window_stop  = BUF_STAMP_W'($urandom);
     if (pending_q.size() != 0 && pending_q[0].release_at <= now) begin
       window_valid = 1'b1;
       window_start = BUF_STAMP_W'(pending_q[0].start);
-      window_stop = BUF_STAMP_W'(pending_q[0].stop);
+      window_stop  = BUF_STAMP_W'(pending_q[0].stop);
       void'(pending_q.pop_front());
       released_ahead++;
     end
@@ -456,8 +456,9 @@ module tb_group_buffer;
     if (!ready && blocked && blocked_drop != 0) begin
       for (int i = 0; i < CHANNELS; i++) begin
         int ch = (rr_next + i) % CHANNELS;
-        if (fifo_q[ch].size() != 0
-            && $signed(STAMP_W'(fifo_q[ch][0].stamp) - blocked_stop) < 0) begin
+        if (fifo_q[ch].size() != 0 && $signed(
+                STAMP_W'(fifo_q[ch][0].stamp) - blocked_stop
+            ) < 0) begin
           void'(fifo_q[ch].pop_front());
           blocked_drops++;
           rr_next = (ch + 1) % CHANNELS;
