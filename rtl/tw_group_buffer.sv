@@ -439,14 +439,15 @@ module tw_group_buffer #(
   assign window_done = issue_marker && (req_r.kind == SCAN_WINDOW);
 
   // A scan that chased the write pointer may already be past its window's
-  // stop pointer, and then ends where it stands.
+  // stop pointer, and then ends where it stands. The test uses the scan
+  // pointer before its increment, which keeps the adder off the compare.
   ptr_t held_stop_ptr;
   ptr_t scan_next;
   ptr_t window_end_ptr;
 
   assign held_stop_ptr = win_stop_ptr_r[win_rd_slot];
   assign scan_next = scan_ptr_r + ptr_t'(issue_read);
-  assign window_end_ptr = ((scan_next - head_r) > (held_stop_ptr - head_r)) ? scan_next : held_stop_ptr;
+  assign window_end_ptr = ((scan_ptr_r - head_r) >= (held_stop_ptr - head_r)) ? scan_next : held_stop_ptr;
 
   // A looked-up entry is used only when it was written for this stamp and lies
   // between the head and the write pointer; otherwise the scan starts at the head.
