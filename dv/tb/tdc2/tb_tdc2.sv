@@ -2,81 +2,26 @@
 module tb_tdc2;
 
   import tw_env_pkg::*;
+  import tw_top_pkg::*;
 
   localparam int NUM_CHANNELS = 2;
   localparam int NUM_TAPS = 16;
-  localparam longint FRAME = 4096;
   localparam int TRAILER_LIMIT = 64;  // cycles from a frame's end to its trailer, stream ready
   localparam int SPAN_MIN = 193;
-
-  // REGISTER OFFSETS
-  localparam logic [11:0] PARAMS = 12'h004;
-  localparam logic [11:0] CH_EN_LO = 12'h010;
-  localparam logic [11:0] MODE = 12'h018;
-  localparam logic [11:0] TDL_SPAN = 12'h020;
-  localparam logic [11:0] APPLY = 12'h024;
-  localparam logic [11:0] CAL_CTRL = 12'h038;
-  localparam logic [11:0] ENC_ERR = 12'h064;
-  localparam logic [11:0] STAT_LOST = 12'h100;
-
-  localparam int EDGES_LEAD = 0;
-  localparam int EDGES_LEAD_TRAIL = 1;
-  localparam int CAL_BYPASS = 2;
 
   localparam logic [1:0] TAG_HIT = 2'b10;
   localparam logic [1:0] EDGE_LEAD = 2'd0;
   localparam logic [1:0] EDGE_TRAIL = 2'd1;
 
-  // CLOCK, RESET AND BLOCK UNDER TEST
-  logic clk;
-  logic rst_n = 1'b0;
-  longint count;
-  longint max_cycles = 60000;
-  logic test_mode = 1'b0;
-  logic trigger = 1'b0;
-
-  tw_apb_if apb (.clk(clk));
-  tw_axis_if axis (.clk(clk));
-
-  logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot = '0;
-  logic [NUM_CHANNELS-1:0] tdl_activity = '0;
-  logic [NUM_CHANNELS-1:0] tdl_enable;
-  logic tdl_half_res;
-  logic irq;
-
-  tw_tdc_harness #(
+  // The snapshots come from the expected edges below, not from the line model
+  tw_tdc_env #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_TAPS(NUM_TAPS)
-  ) harness (
-      .clk(clk),
-      .rst_n(rst_n),
-      .count(count),
-      .max_cycles(max_cycles),
-      .test_mode(test_mode),
-      .trigger(trigger),
-      .tdl_snapshot(tdl_snapshot),
-      .tdl_activity(tdl_activity),
-      .tdl_enable(tdl_enable),
-      .tdl_half_res(tdl_half_res),
-      .irq(irq),
-      .apb(apb),
-      .axis(axis)
-  );
+  ) env ();
 
-  // ENVIRONMENT
-  tw_apb_bfm bfm;
-  tw_axis_sink sink;
-  tw_stream_checker stream;
-  int errors;
   string test_name;
-  longint sink_offset;  // sink cycle minus count
   bit check_trailer_time;
   bit expect_no_loss;
-
-  function void fail(string text);
-    errors++;
-    $error("TB %s", text);
-  endfunction
 
   // STIMULUS AND EXPECTED HITS
   // The line spans at least 193 taps a period, so a 16-tap line only shows
@@ -147,100 +92,68 @@ module tb_tdc2;
   longint enable_frame = -1;
   int control_errors;
 
-  always @(negedge clk) begin
-    if (rst_n) begin
+  always @(negedge env.clk) begin
+    if (env.rst_n) begin
       logic [NUM_CHANNELS-1:0] enable_expected;
-      enable_expected = (enable_frame >= 0 && count >= frame_start(enable_frame)) ? '1 : '0;
-      if (tdl_enable !== enable_expected || tdl_half_res !== 1'b0) begin
+      enable_expected = (enable_frame >= 0 && env.count >= frame_start(enable_frame)) ? '1 : '0;
+      if (env.tdl_enable !== enable_expected || env.tdl_half_res !== 1'b0) begin
         control_errors++;
         if (control_errors <= 5) begin
-          fail($sformatf(
-               "cycle %0d: line enable %b half %b, expected %b and 0",
-               count,
-               tdl_enable,
-               tdl_half_res,
-               enable_expected
-               ));
-        end else errors++;
+          env.fail($sformatf(
+                   "cycle %0d: line enable %b half %b, expected %b and 0",
+                   env.count,
+                   env.tdl_enable,
+                   env.tdl_half_res,
+                   enable_expected
+                   ));
+        end else env.errors++;
       end
     end
   end
 
-  always @(negedge clk) begin
+  always @(negedge env.clk) begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (rst_n) begin
-        tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = snapshot_for(channel, count - 3);
-        tdl_activity[channel] = code_of[channel].exists(count - 2);
+      if (env.rst_n) begin
+        env.tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = snapshot_for(channel, env.count - 3);
+        env.tdl_activity[channel] = code_of[channel].exists(env.count - 2);
       end else begin
-        tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = '0;
-        tdl_activity[channel] = 1'b0;
+        env.tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = '0;
+        env.tdl_activity[channel] = 1'b0;
         line_level[channel] = 1'b0;
       end
     end
   end
 
   // HELPERS
-  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
-    logic slverr;
-    bfm.write(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("write 0x%03h: PSLVERR", addr));
-  endtask
-
-  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
-    bfm.read(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("read 0x%03h: PSLVERR", addr));
-  endtask
-
-  task automatic wait_count(longint target);
-    while (count < target) @(negedge clk);
-  endtask
-
-  function automatic longint frame_start(longint frame);
-    return frame * FRAME;
-  endfunction
-
   // Writes the edge mode and APPLY well inside a frame, so it acts from the next
   task automatic set_edges(int edge_mode);
-    longint frame = count / FRAME;
-    if (count % FRAME > FRAME - 200) fail("set_edges too close to a boundary");
-    write_reg(MODE, {26'd0, 2'(edge_mode), 4'd0});
-    write_reg(APPLY, 32'd1);
+    longint frame = env.count / FRAME;
+    if (env.count % FRAME > FRAME - 200) env.fail("set_edges too close to a boundary");
+    env.write_reg(MODE, mode_value(1'b0, edge_mode, 1'b0));
+    env.write_reg(APPLY, 32'd1);
     if (enable_frame < 0) enable_frame = frame + 1;
     for (longint later = frame + 1; later < frame + 64; later++) edges_of_frame[later] = edge_mode;
   endtask
 
   task automatic start_block();
     logic [31:0] value;
-    repeat (5) @(negedge clk);
-    sink.active = 1'b1;
-    rst_n = 1'b1;
-    @(negedge clk);
-    sink_offset = longint'(sink.cycle) - count;
+    env.start(5);
 
     // BUILD AND SPAN
-    read_reg(PARAMS, value);
+    env.read_reg(PARAMS, value);
     if (value[7:0] != 8'(NUM_CHANNELS) || value[17:8] != 10'(NUM_TAPS)) begin
-      fail($sformatf("PARAMS reads %08h", value));
+      env.fail($sformatf("PARAMS reads %08h", value));
     end
-    write_reg(TDL_SPAN, 32'(NUM_TAPS));
-    read_reg(TDL_SPAN, value);
-    if (value != 32'(SPAN_MIN)) fail($sformatf("TDL_SPAN 16 reads back %0d", value));
+    env.write_reg(TDL_SPAN, 32'(NUM_TAPS));
+    env.read_reg(TDL_SPAN, value);
+    if (value != 32'(SPAN_MIN)) env.fail($sformatf("TDL_SPAN 16 reads back %0d", value));
 
     // CHANNELS, RAW CODES
-    write_reg(CAL_CTRL, {19'd0, 5'd12, 6'd0, 2'(CAL_BYPASS)});
-    write_reg(CH_EN_LO, 32'h3);
+    env.write_reg(CAL_CTRL, cal_ctrl_value(CAL_BYPASS, 12));
+    env.write_reg(CH_EN_LO, 32'h3);
   endtask
 
   // FINAL CHECKS
-  task automatic wait_frame_received(longint frame);
-    forever begin
-      @(negedge clk);
-      stream.poll();
-      if (stream.frames.size() > 0 && longint'(stream.frames[$].number) >= frame) break;
-    end
-  endtask
-
   function automatic string describe(logic [63:0] word);
     return $sformatf(
         "ch %0d edge %0d flags %b coarse %0d fine %0d width %0d",
@@ -257,20 +170,20 @@ module tb_tdc2;
     int lost_in_trailers = 0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) missing_of[channel] = 0;
     matched = 0;
-    if (stream.frames.size() < last_frame + 1) fail("frames missing from the stream");
-    foreach (stream.frames[i]) begin
-      tw_frame frame = stream.frames[i];
+    if (env.stream.frames.size() < last_frame + 1) env.fail("frames missing from the stream");
+    foreach (env.stream.frames[i]) begin
+      tw_frame frame = env.stream.frames[i];
       longint number = longint'(frame.number);
       logic [63:0] pending[$];
       longint last_coarse[NUM_CHANNELS][2];
-      if (frame.is_event) fail($sformatf("event %0d in triggerless mode", number));
+      if (frame.is_event) env.fail($sformatf("event %0d in triggerless mode", number));
       if (number > last_frame) continue;
       if (expected.exists(number)) pending = expected[number];
       lost_in_trailers += frame.lost_count;
       if (check_trailer_time) begin
-        longint delay = longint'(frame.trailer_cycle) - sink_offset - frame_start(number + 1);
+        longint delay = longint'(frame.trailer_cycle) - env.sink_offset - frame_start(number + 1);
         if (delay > TRAILER_LIMIT) begin
-          fail($sformatf("frame %0d trailer %0d cycles after its end", number, delay));
+          env.fail($sformatf("frame %0d trailer %0d cycles after its end", number, delay));
         end
       end
 
@@ -284,14 +197,14 @@ module tb_tdc2;
         int found[$] = pending.find_first_index(item) with (item == word);
         int channel = int'(word[61:56]);
         if (found.size() == 0) begin
-          fail($sformatf("frame %0d: unexpected hit %s", number, describe(word)));
+          env.fail($sformatf("frame %0d: unexpected hit %s", number, describe(word)));
           continue;
         end
         pending.delete(found[0]);
         matched++;
         if (channel < NUM_CHANNELS && word[55:54] < 2) begin
           if (longint'(word[47:36]) <= last_coarse[channel][word[54]]) begin
-            fail($sformatf("frame %0d: %s out of time order", number, describe(word)));
+            env.fail($sformatf("frame %0d: %s out of time order", number, describe(word)));
           end
           last_coarse[channel][word[54]] = longint'(word[47:36]);
         end
@@ -299,48 +212,45 @@ module tb_tdc2;
       foreach (pending[p]) begin
         missing_of[int'(pending[p][61:56])]++;
         if (expect_no_loss) begin
-          fail($sformatf("frame %0d: hit not received, %s", number, describe(pending[p])));
+          env.fail($sformatf("frame %0d: hit not received, %s", number, describe(pending[p])));
         end
       end
     end
     if (lost_in_trailers != missing_of[0] + missing_of[1]) begin
-      fail($sformatf(
-           "trailers count %0d lost hits, %0d are missing",
-           lost_in_trailers,
-           missing_of[0] + missing_of[1]
-           ));
+      env.fail($sformatf(
+               "trailers count %0d lost hits, %0d are missing",
+               lost_in_trailers,
+               missing_of[0] + missing_of[1]
+               ));
     end
   endtask
 
   task automatic finish(longint last_frame);
     logic [31:0] value;
-    wait_frame_received(last_frame + 1);
-    stream.poll();
+    env.wait_frame_received(last_frame + 1);
+    env.stream.poll();
     check_frames(last_frame);
 
     // COUNTERS
-    read_reg(ENC_ERR, value);
-    if (value != 0) fail($sformatf("ENC_ERR reads %0d on clean snapshots", value));
+    env.read_reg(ENC_ERR, value);
+    if (value != 0) env.fail($sformatf("ENC_ERR reads %0d on clean snapshots", value));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      read_reg(STAT_LOST + 12'(4 * channel), value);
+      env.read_reg(STAT_LOST + 12'(4 * channel), value);
       if (int'(value) != missing_of[channel]) begin
-        fail($sformatf(
-             "STAT_LOST[%0d] reads %0d, %0d hits of the channel are missing",
-             channel,
-             value,
-             missing_of[channel]
-             ));
+        env.fail($sformatf(
+                 "STAT_LOST[%0d] reads %0d, %0d hits of the channel are missing",
+                 channel,
+                 value,
+                 missing_of[channel]
+                 ));
       end
     end
     $display("RESULT test=%s frames=%0d expected=%0d/%0d matched=%0d missing=%0d/%0d", test_name,
-             stream.frames.size(), expected_of[0], expected_of[1], matched, missing_of[0],
+             env.stream.frames.size(), expected_of[0], expected_of[1], matched, missing_of[0],
              missing_of[1]);
-    if (expected_of[0] == 0 || expected_of[1] == 0) fail("a channel had no hit to check");
-    if (matched == 0) fail("no hit was checked");
-    errors += stream.errors + sink.errors;
-    if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
-    $display("TB PASS");
-    $finish;
+    if (expected_of[0] == 0 || expected_of[1] == 0) env.fail("a channel had no hit to check");
+    if (matched == 0) env.fail("no hit was checked");
+    env.conclude(test_name);
   endtask
 
   // TESTS
@@ -396,14 +306,14 @@ module tb_tdc2;
   task automatic test_mode_change();
     expect_no_loss = 1'b1;
     check_trailer_time = 1'b0;
-    sink.ready_percent = 60;
+    env.sink.ready_percent = 60;
     set_edges(EDGES_LEAD_TRAIL);
     scatter(frame_start(1) + 10, frame_start(4) - 10, 100);
     for (longint cycle = frame_start(2) - 6; cycle < frame_start(2) + 6; cycle++) begin
       void'(add_edge(0, cycle, 3 + int'(cycle % 5)));
       if (cycle % 2 == 0) void'(add_edge(1, cycle, 14 - int'(cycle % 7)));
     end
-    wait_count(frame_start(1) + 1000);
+    env.wait_count(frame_start(1) + 1000);
     set_edges(EDGES_LEAD);
     build_expected();
     finish(4);
@@ -415,7 +325,7 @@ module tb_tdc2;
   task automatic test_overload();
     expect_no_loss = 1'b0;
     check_trailer_time = 1'b0;
-    sink.ready_percent = 80;
+    env.sink.ready_percent = 80;
     set_edges(EDGES_LEAD_TRAIL);
     scatter(frame_start(1) + 10, frame_start(3) - 10, 60);
     for (longint cycle = frame_start(1) + 2000; cycle < frame_start(1) + 2200; cycle++) begin
@@ -438,16 +348,9 @@ module tb_tdc2;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "traffic";
-    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    bfm = new(apb);
-    sink = new(axis);
-    stream = new(sink);
-    if (!stream.crc_selftest()) fail("CRC self-test");
-    sink.active = 1'b0;
-    fork
-      sink.run();
-      stream.run();
-    join_none
+    env.max_cycles = 60000;
+    env.drive_line = 1'b0;
+    env.check_controls = 1'b0;
     start_block();
     run_test(test_name);
   end

@@ -3,78 +3,18 @@ module tb_tdc8;
 
   import tw_env_pkg::*;
   import tw_model_pkg::*;
+  import tw_top_pkg::*;
 
   localparam int NUM_CHANNELS = 8;
   localparam int NUM_TAPS = 384;
-  localparam longint FRAME = 4096;
-  localparam real PERIOD_PS = 1739.0;
 
-  // REGISTER OFFSETS
-  localparam logic [11:0] ID = 12'h000;
-  localparam logic [11:0] CH_EN_LO = 12'h010;
-  localparam logic [11:0] MODE = 12'h018;
-  localparam logic [11:0] TOT_MAX = 12'h01C;
-  localparam logic [11:0] TDL_SPAN = 12'h020;
-  localparam logic [11:0] APPLY = 12'h024;
-  localparam logic [11:0] PWR_CTRL = 12'h040;
-  localparam logic [11:0] GATED_LO = 12'h05C;
-  localparam logic [11:0] ENC_ERR = 12'h064;
-  localparam logic [11:0] STAT_LOST = 12'h100;
-
-  // CLOCK, RESET AND BLOCK UNDER TEST
-  logic clk;
-  logic rst_n = 1'b0;
-  longint count;
-  longint max_cycles = 400000;
-  logic test_mode = 1'b0;  // holds every clock gate open
-  logic trigger = 1'b0;
-
-  tw_apb_if apb (.clk(clk));
-  tw_axis_if axis (.clk(clk));
-
-  logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot;
-  logic [NUM_CHANNELS-1:0] tdl_activity;
-  logic [NUM_CHANNELS-1:0] tdl_enable;
-  logic tdl_half_res;
-  logic irq;
-
-  tw_tdc_harness #(
+  tw_tdc_env #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_TAPS(NUM_TAPS)
-  ) harness (
-      .clk(clk),
-      .rst_n(rst_n),
-      .count(count),
-      .max_cycles(max_cycles),
-      .test_mode(test_mode),
-      .trigger(trigger),
-      .tdl_snapshot(tdl_snapshot),
-      .tdl_activity(tdl_activity),
-      .tdl_enable(tdl_enable),
-      .tdl_half_res(tdl_half_res),
-      .irq(irq),
-      .apb(apb),
-      .axis(axis)
-  );
+  ) env ();
 
-  // ENVIRONMENT
-  tw_apb_bfm bfm;
-  tw_axis_sink sink;
-  tw_stream_checker stream;
-  tw_tdl_model line;
-  tw_ref_model model;
-  tw_scoreboard board;
-  tw_hit_gen gen;
-  int errors;
   string test_name;
-  longint sink_offset;  // sink cycle minus count
-  int control_errors;
   int trailer_limit;  // cycles from a frame's end to its trailer, 0 unchecked
-
-  function void fail(string text);
-    errors++;
-    $error("TB %s", text);
-  endfunction
 
   // CLOCK GATING
   // Idle gating can be switched on for any test by plusargs. The gated
@@ -104,24 +44,24 @@ module tb_tdc8;
   // (activity for an enabled snapshot, or a configuration change that reaches
   // the port with the snapshot of cycle n + 1) acts from cycle n + 1.
   function automatic void note_power(longint cycle);
-    tw_cfg now = model.cfg_at(cycle);
-    tw_cfg on_port = model.cfg_at(cycle - 3);
-    tw_cfg announced = model.cfg_at(cycle - 2);
+    tw_cfg now = env.model.cfg_at(cycle);
+    tw_cfg on_port = env.model.cfg_at(cycle - 3);
+    tw_cfg announced = env.model.cfg_at(cycle - 2);
     bit shared_change = front_cfg_differs(on_port, announced) || cycle == 2;
     logic [NUM_CHANNELS-1:0] expected;
     logic [NUM_CHANNELS-1:0] checkable;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       bit enabled = on_port.ch_en[channel];
       int limit = GATE_DRAIN;
-      tw_cfg at_wake = model.cfg_at(last_wake[channel]);
+      tw_cfg at_wake = env.model.cfg_at(last_wake[channel]);
       if (enabled && now.idle_cycles > limit) limit = now.idle_cycles;
-      expected[channel] = !test_mode && (!enabled || now.idle_gate) &&
+      expected[channel] = !env.test_mode && (!enabled || now.idle_gate) &&
           (cycle >= last_wake[channel] + 3 + limit);
       // A closed gate ignores later PWR_CTRL changes, which the rule does not
       // cover, so only a disabled channel is predicted across such a change.
       checkable[channel] = on_port.edge_mode != 2 && at_wake.edge_mode != 2 && (!enabled ||
           (at_wake.idle_gate == now.idle_gate && at_wake.idle_cycles == now.idle_cycles));
-      if ((tdl_activity[channel] && announced.ch_en[channel]) ||
+      if ((env.tdl_activity[channel] && announced.ch_en[channel]) ||
           (announced.ch_en[channel] != on_port.ch_en[channel]) || shared_change) begin
         last_wake[channel] = cycle;
       end
@@ -134,14 +74,23 @@ module tb_tdc8;
     end
   endfunction
 
+  always @(env.line_driven) begin
+    if (env.line_live) note_power(env.count);
+    else begin
+      foreach (last_wake[channel]) last_wake[channel] = -1_000_000;
+      gated_expected.delete();
+      gated_checkable.delete();
+    end
+  end
+
   // A read whose first access cycle is r shows the gates of cycle r - 1.
   task automatic check_gated();
     logic [31:0] value;
     longint shown;
-    read_reg(GATED_LO, value);
-    shown = count - 3;
+    env.read_reg(GATED_LO, value);
+    shown = env.count - 3;
     if (!gated_expected.exists(shown)) begin
-      fail($sformatf("no gating prediction for cycle %0d", shown));
+      env.fail($sformatf("no gating prediction for cycle %0d", shown));
       return;
     end
     gated_reads++;
@@ -150,178 +99,50 @@ module tb_tdc8;
       if (value[channel]) gated_seen[channel]++;
       else open_seen[channel]++;
       if (value[channel] !== gated_expected[shown][channel]) begin
-        fail($sformatf(
-             "GATED_LO bit %0d reads %b for cycle %0d, expected %b (last wake-up %0d)",
-             channel,
-             value[channel],
-             shown,
-             gated_expected[shown][channel],
-             last_wake[channel]
-             ));
+        env.fail($sformatf(
+                 "GATED_LO bit %0d reads %b for cycle %0d, expected %b (last wake-up %0d)",
+                 channel,
+                 value[channel],
+                 shown,
+                 gated_expected[shown][channel],
+                 last_wake[channel]
+                 ));
       end
     end
   endtask
 
-  // DELAY-LINE DRIVER
-  // Every falling edge: record the line controls of this cycle, sample its
-  // snapshot, put the snapshot of three cycles back on the port and feed the
-  // reference model with the edges shown first.
-  always @(negedge clk) begin
-    if (line != null && rst_n) begin
-      automatic tw_cfg cfg = model.cfg_at(count);
-      line.set_controls(count, 64'(tdl_enable), tdl_half_res);
-      line.sample(count);
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = line.snapshot_of(count - 3, channel);
-        tdl_activity[channel] = line.activity_of(count - 2, channel);
-      end
-      note_power(count);
-      while (line.seen_queue.size() > 0) model.process_edge(line.seen_queue.pop_front());
-      model.tick(count - 1);
-      if (tdl_enable !== cfg.ch_en[NUM_CHANNELS-1:0] || tdl_half_res !== cfg.half) begin
-        control_errors++;
-        if (control_errors <= 5)
-          fail($sformatf(
-               "cycle %0d: line enable %b half %b, expected %b and %b",
-               count,
-               tdl_enable,
-               tdl_half_res,
-               cfg.ch_en[NUM_CHANNELS-1:0],
-               cfg.half
-               ));
-        else errors++;
-      end
-    end else begin
-      tdl_snapshot = '0;
-      tdl_activity = '0;
-      foreach (last_wake[channel]) last_wake[channel] = -1_000_000;
-      gated_expected.delete();
-      gated_checkable.delete();
-    end
-  end
-
-  // QUIET OUTPUTS IN RESET
-  always @(negedge clk) begin
-    if (!rst_n && line != null) begin
-      if (apb.pready !== 1'b0) fail("pready not low in reset");
-      if (axis.tvalid !== 1'b0) fail("tvalid not low in reset");
-    end
-  end
-
-  // HELPERS
-  task automatic reset_block(int cycles);
-    @(negedge clk);
-    rst_n = 1'b0;
-    sink.active = 1'b0;
-    sink.reset();
-    repeat (cycles) @(negedge clk);
-    line.clear();
-    model.reset();
-    stream.reset();
-    gen.restart();
-    sink.active = 1'b1;
-    rst_n = 1'b1;
-    @(negedge clk);
-    sink_offset = longint'(sink.cycle) - count;
-  endtask
-
-  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
-    logic slverr;
-    bfm.write(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("write 0x%03h: PSLVERR", addr));
-    model.apb_write(addr, data, 4'hF, count);
-  endtask
-
-  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
-    bfm.read(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("read 0x%03h: PSLVERR", addr));
-  endtask
-
+  // CONFIGURATION
   // Writes the A registers and APPLY; they act from the next boundary
   task automatic configure(logic [7:0] channels, int edge_mode, bit half);
-    if (idle_gate) write_reg(PWR_CTRL, {8'd0, 16'(idle_cycles), 8'd1});
-    write_reg(CH_EN_LO, 32'(channels));
-    write_reg(MODE, {23'd0, half, 2'd0, 2'(edge_mode), 4'd0});
-    write_reg(APPLY, 32'd1);
-  endtask
-
-  task automatic wait_count(longint target);
-    while (count < target) @(negedge clk);
-  endtask
-
-  function automatic longint frame_start(longint frame);
-    return frame * FRAME;
-  endfunction
-
-  task automatic wait_frame_received(longint frame);
-    forever begin
-      @(negedge clk);
-      stream.poll();
-      if (stream.frames.size() > 0 && stream.frames[$].epoch == stream.epoch &&
-          stream.frames[$].number >= frame) begin
-        break;
-      end
-    end
-  endtask
-
-  // Lone pulses near tap 0 so that every channel measures P0
-  task automatic warm_up(logic [7:0] channels, longint first_cycle);
-    for (int pulse = 0; pulse < 16; pulse++) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!channels[channel]) continue;
-        void'(gen.pulse_at_code(
-            channel, first_cycle + 60 * pulse, 1 + pulse % 2, 20.0 * PERIOD_PS
-        ));
-      end
-    end
+    if (idle_gate) env.write_reg(PWR_CTRL, pwr_ctrl_value(1'b1, idle_cycles));
+    env.configure(64'(channels), edge_mode, half);
   endtask
 
   // FINAL CHECKS
   task automatic finish(longint last_frame, int first_epoch);
-    logic [31:0] value;
     int lost_sum;
-    wait_frame_received(last_frame);
-    stream.poll();
-    board.check(first_epoch, model.epoch);
-    if (trailer_limit > 0) check_trailer_times(1, trailer_limit);
+    env.wait_frame_received(last_frame);
+    env.stream.poll();
+    env.board.check(first_epoch, env.model.epoch);
+    if (trailer_limit > 0) env.check_trailer_times(1, trailer_limit);
+    env.check_counters(lost_sum);
 
-    // COUNTERS
-    read_reg(ENC_ERR, value);
-    if (int'(value) != model.enc_err_count) begin
-      fail($sformatf("ENC_ERR reads %0d, expected %0d", value, model.enc_err_count));
-    end
-    lost_sum = 0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      read_reg(STAT_LOST + 12'(4 * channel), value);
-      lost_sum += int'(value);
-      if (int'(value) != board.missing_of[channel]) begin
-        fail($sformatf(
-             "STAT_LOST[%0d] reads %0d, %0d hits of the channel are missing",
-             channel,
-             value,
-             board.missing_of[channel]
-             ));
-      end
-    end
     // GATES
     check_gated();
     foreach (gated_seen[channel]) begin
       if (gated_seen[channel] + open_seen[channel] > 0) begin
-        $display("RESULT channel %0d: %0d GATED reads set, %0d clear", channel, gated_seen[channel],
-                 open_seen[channel]);
+        $display("RESULT channel %0d: %0d GATED reads set, %0d clear", channel,
+                 gated_seen[channel], open_seen[channel]);
       end
     end
 
     $display(
         "RESULT test=%s frames=%0d hits_expected=%0d matched=%0d missing=%0d stat_lost=%0d enc_err=%0d",
-        test_name, stream.frames.size(), board.matched + board.missing + board.unchecked,
-        board.matched, board.missing, lost_sum, model.enc_err_count);
-    if (board.matched == 0) fail("no hit was checked");
-    errors += board.errors + stream.errors + sink.errors;
-    if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
-    $display("TB PASS");
-    $finish;
+        test_name, env.stream.frames.size(),
+        env.board.matched + env.board.missing + env.board.unchecked, env.board.matched,
+        env.board.missing, lost_sum, env.model.enc_err_count);
+    if (env.board.matched == 0) env.fail("no hit was checked");
+    env.conclude(test_name);
   endtask
 
   // TESTS
@@ -333,33 +154,33 @@ module tb_tdc8;
       if (!channels[channel]) continue;
       for (int pulse = 0; pulse < per_channel; pulse++) begin
         longint cycle = first_cycle + pulse * spacing + longint'($urandom_range(int'(spacing / 2)));
-        void'(gen.pulse_at_code(channel, cycle, $urandom_range(250, 5), width_ps));
+        void'(env.gen.pulse_at_code(channel, cycle, $urandom_range(250, 5), width_ps));
       end
     end
   endtask
 
   task automatic test_smoke();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     trailer_limit = 64;
     configure(8'h0F, 0, 1'b0);
     sprinkle(8'hFF, frame_start(1) + 100, frame_start(3) - 100, 6, 5000.0);
-    finish(3, model.epoch);
+    finish(3, env.model.epoch);
   endtask
 
   // Edges at tap 0, one span away, and images at the end of the line
   task automatic test_tap_ends();
     longint cycle;
-    board.expect_no_loss = 1'b1;
-    line.set_line(6, 380, 1'b1, 32'd77);
+    env.board.expect_no_loss = 1'b1;
+    env.line.set_line(6, 380, 1'b1, 32'd77);
     configure(8'hFF, 1, 1'b0);
 
     // Late edge before P0 is measured: one cycle late with its full code
-    void'(gen.pulse_at_code(7, frame_start(1) + 20, 0, 20.0 * PERIOD_PS));
-    warm_up(8'hFF, frame_start(1) + 200);
-    gen.allow_late = 1'b1;
+    void'(env.gen.pulse_at_code(7, frame_start(1) + 20, 0, 20.0 * PERIOD_PS));
+    env.warm_up(8'hFF, frame_start(1) + 200);
+    env.gen.allow_late = 1'b1;
     cycle = frame_start(2) + 50;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      int span = line.span[channel];
+      int span = env.line.span[channel];
       int codes[$] = '{0, 1, 2, span - 1, span - 2, 0, 1};
       if (span + 116 > NUM_TAPS) codes.push_back(NUM_TAPS - span - 1);
       for (int code = 112; code <= 116 && code + span <= NUM_TAPS + 1; code++)
@@ -368,59 +189,63 @@ module tb_tdc8;
         for (int code = span - 10; code < span; code++) codes.push_back(code);
       end
       foreach (codes[i]) begin
-        void'(gen.pulse_at_code(channel, cycle + 40 * i, codes[i], 9.0 * PERIOD_PS));
+        void'(env.gen.pulse_at_code(channel, cycle + 40 * i, codes[i], 9.0 * PERIOD_PS));
       end
     end
     // Falling edges at tap 0
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      real rise = gen.cycle_start(frame_start(2) + 2000);
-      void'(gen.edge_at(channel, rise, 1'b1));
-      void'(gen.edge_at(channel, line.time_for_code(channel, frame_start(2) + 2010, 0), 1'b0));
+      real rise = env.gen.cycle_start(frame_start(2) + 2000);
+      void'(env.gen.edge_at(channel, rise, 1'b1));
+      void'(env.gen.edge_at(
+          channel, env.line.time_for_code(channel, frame_start(2) + 2010, 0), 1'b0
+      ));
     end
-    finish(3, model.epoch);
+    finish(3, env.model.epoch);
   endtask
 
   task automatic test_two_edges();
-    board.expect_no_loss = 1'b1;
-    gen.min_gap_ps = 100.0;
+    env.board.expect_no_loss = 1'b1;
+    env.gen.min_gap_ps = 100.0;
     configure(8'hFF, 1, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       int separations[$] = '{32, 33, 40, 64, 100, 200};
       foreach (separations[i]) begin
         longint cycle = frame_start(1) + 100 + 50 * i + channel;
         int lead_code = $urandom_range(260, 10 + separations[i]);
-        real rise = line.time_for_code(channel, cycle, lead_code);
-        real fall = line.time_for_code(channel, cycle, lead_code - separations[i]);
-        void'(gen.pulse(channel, rise, fall));
+        real rise = env.line.time_for_code(channel, cycle, lead_code);
+        real fall = env.line.time_for_code(channel, cycle, lead_code - separations[i]);
+        void'(env.gen.pulse(channel, rise, fall));
       end
     end
     // Every channel with a short pulse in the same cycle
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       longint cycle = frame_start(1) + 1000;
-      real rise = line.time_for_code(channel, cycle, 200 - 5 * channel);
-      void'(gen.pulse(channel, rise, line.time_for_code(channel, cycle, 100 - 5 * channel)));
+      real rise = env.line.time_for_code(channel, cycle, 200 - 5 * channel);
+      void'(env.gen.pulse(
+          channel, rise, env.line.time_for_code(channel, cycle, 100 - 5 * channel)
+      ));
     end
     // Fall in one cycle and the next rise in the same cycle
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       longint cycle = frame_start(1) + 2000;
-      real rise = line.time_for_code(channel, cycle - 3, 100);
-      void'(gen.pulse(channel, rise, line.time_for_code(channel, cycle, 220)));
-      rise = line.time_for_code(channel, cycle, 150);
-      void'(gen.pulse(channel, rise, rise + 10.0 * PERIOD_PS));
+      real rise = env.line.time_for_code(channel, cycle - 3, 100);
+      void'(env.gen.pulse(channel, rise, env.line.time_for_code(channel, cycle, 220)));
+      rise = env.line.time_for_code(channel, cycle, 150);
+      void'(env.gen.pulse(channel, rise, rise + 10.0 * PERIOD_PS));
     end
     sprinkle(8'hFF, frame_start(2) + 100, frame_start(3) - 100, 10, 300.0);
-    finish(3, model.epoch);
+    finish(3, env.model.epoch);
   endtask
 
   task automatic test_edge_modes();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     configure(8'hFF, 0, 1'b0);
     sprinkle(8'hFF, frame_start(1) + 100, frame_start(2) - 100, 5, 3000.0);
-    wait_count(frame_start(1) + 500);
+    env.wait_count(frame_start(1) + 500);
     configure(8'hFF, 1, 1'b0);
     sprinkle(8'hFF, frame_start(2) + 100, frame_start(3) - 100, 5, 3000.0);
-    wait_count(frame_start(2) + 500);
-    write_reg(TOT_MAX, 32'd100);
+    env.wait_count(frame_start(2) + 500);
+    env.write_reg(TOT_MAX, 32'd100);
     configure(8'hFF, 2, 1'b0);
 
     // TOT frame: normal pulses, overflowing ones, one open at the next boundary
@@ -428,55 +253,55 @@ module tb_tdc8;
       for (int pulse = 0; pulse < 6; pulse++) begin
         longint cycle = frame_start(3) + 100 + 600 * pulse;
         int width = (pulse % 3 == 2) ? 200 + 20 * channel : 2 + 15 * pulse + channel;
-        real rise = line.time_for_code(channel, cycle, $urandom_range(250, 5));
-        void'(gen.pulse(channel, rise, rise + real'(width) * PERIOD_PS + 400.0));
+        real rise = env.line.time_for_code(channel, cycle, $urandom_range(250, 5));
+        void'(env.gen.pulse(channel, rise, rise + real'(width) * PERIOD_PS + 400.0));
       end
       begin
-        real rise = line.time_for_code(channel, frame_start(4) - 40, 100);
-        void'(gen.pulse(channel, rise, rise + 300.0 * PERIOD_PS));
+        real rise = env.line.time_for_code(channel, frame_start(4) - 40, 100);
+        void'(env.gen.pulse(channel, rise, rise + 300.0 * PERIOD_PS));
       end
     end
-    wait_count(frame_start(3) + 500);
+    env.wait_count(frame_start(3) + 500);
     configure(8'hFF, 0, 1'b0);
-    wait_count(frame_start(4) + 500);
+    env.wait_count(frame_start(4) + 500);
     configure(8'hFF, 2, 1'b0);
 
     // Rising edge under LEAD, falling edge under TOT: an orphan on channel 3
     begin
-      real rise = line.time_for_code(3, frame_start(5) - 30, 120);
-      void'(gen.pulse(3, rise, rise + 60.0 * PERIOD_PS));
+      real rise = env.line.time_for_code(3, frame_start(5) - 30, 120);
+      void'(env.gen.pulse(3, rise, rise + 60.0 * PERIOD_PS));
     end
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      real rise = line.time_for_code(channel, frame_start(5) + 300, 50 + channel);
-      void'(gen.pulse(channel, rise, rise + 30.0 * PERIOD_PS));
+      real rise = env.line.time_for_code(channel, frame_start(5) + 300, 50 + channel);
+      void'(env.gen.pulse(channel, rise, rise + 30.0 * PERIOD_PS));
       // Pulse across the next boundary, still TOT, belongs to frame 5
-      rise = line.time_for_code(channel, frame_start(6) - 10, 50 + channel);
-      void'(gen.pulse(channel, rise, rise + 40.0 * PERIOD_PS));
+      rise = env.line.time_for_code(channel, frame_start(6) - 10, 50 + channel);
+      void'(env.gen.pulse(channel, rise, rise + 40.0 * PERIOD_PS));
     end
-    finish(7, model.epoch);
+    finish(7, env.model.epoch);
   endtask
 
   task automatic test_frame_edges();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     configure(8'hFF, 1, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       // First and last cycles of frame 2, and a pulse across its end
-      void'(gen.pulse_at_code(channel, frame_start(2), 260 - channel, 5.0 * PERIOD_PS));
-      void'(gen.pulse_at_code(channel, frame_start(2) + 1, 5 + channel, 3.0 * PERIOD_PS));
-      void'(gen.pulse_at_code(channel, frame_start(3) - 10, 100, 5.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(channel, frame_start(2), 260 - channel, 5.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(channel, frame_start(2) + 1, 5 + channel, 3.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(channel, frame_start(3) - 10, 100, 5.0 * PERIOD_PS));
       begin
-        real rise = line.time_for_code(channel, frame_start(3) - 1, 200 - channel);
-        void'(gen.pulse(channel, rise, line.time_for_code(channel, frame_start(3), 100)));
+        real rise = env.line.time_for_code(channel, frame_start(3) - 1, 200 - channel);
+        void'(env.gen.pulse(channel, rise, env.line.time_for_code(channel, frame_start(3), 100)));
       end
       // Last cycle of frame 4 and first cycle of frame 5
-      void'(gen.pulse_at_code(channel, frame_start(5) - 1, 10 + channel, 1200.0));
-      void'(gen.pulse_at_code(channel, frame_start(5) + 1, 250, 1200.0));
+      void'(env.gen.pulse_at_code(channel, frame_start(5) - 1, 10 + channel, 1200.0));
+      void'(env.gen.pulse_at_code(channel, frame_start(5) + 1, 250, 1200.0));
     end
-    finish(6, model.epoch);
+    finish(6, env.model.epoch);
   endtask
 
   task automatic test_mode_change();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     configure(8'h7F, 0, 1'b0);
 
     // Hits on both sides of every boundary from frame 2 to 6
@@ -484,80 +309,87 @@ module tb_tdc8;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         for (int side = -3; side <= 3; side += 2) begin
           longint cycle = frame_start(frame) + side + (channel % 2);
-          void'(gen.pulse_at_code(channel, cycle, 30 + 29 * channel, 900.0));
+          void'(env.gen.pulse_at_code(channel, cycle, 30 + 29 * channel, 900.0));
         end
         // Falling edges in the last cycles before the boundary
         begin
-          real rise = line.time_for_code(channel, frame_start(frame) - 30, 150);
-          void'(gen.pulse(
-              channel, rise, line.time_for_code(channel, frame_start(frame) - 1 - (channel % 2), 60)
+          real rise = env.line.time_for_code(channel, frame_start(frame) - 30, 150);
+          void'(env.gen.pulse(
+              channel,
+              rise,
+              env.line.time_for_code(
+                  channel, frame_start(frame) - 1 - (channel % 2), 60)
           ));
         end
       end
     end
     // Channel 2 has an edge in the last cycle of frame 4, then it is disabled
-    void'(gen.pulse_at_code(2, frame_start(5) - 1, 12, 1200.0));
+    void'(env.gen.pulse_at_code(2, frame_start(5) - 1, 12, 1200.0));
     // Channel 5 is mid-pulse when it is disabled at frame 6
     begin
-      real rise = line.time_for_code(5, frame_start(6) - 100, 140);
-      void'(gen.pulse(5, rise, rise + 200.0 * PERIOD_PS));
+      real rise = env.line.time_for_code(5, frame_start(6) - 100, 140);
+      void'(env.gen.pulse(5, rise, rise + 200.0 * PERIOD_PS));
     end
 
-    wait_count(frame_start(1) + 500);
+    env.wait_count(frame_start(1) + 500);
     configure(8'h7F, 1, 1'b0);  // frame 2: LEAD_TRAIL
-    wait_count(frame_start(2) + 500);
+    env.wait_count(frame_start(2) + 500);
     configure(8'h7F, 2, 1'b0);  // frame 3: TOT, after falling edges at its boundary
-    wait_count(frame_start(3) + 500);
+    env.wait_count(frame_start(3) + 500);
     configure(8'h7F, 1, 1'b1);  // frame 4: half resolution
-    wait_count(frame_start(4) + 500);
+    env.wait_count(frame_start(4) + 500);
     configure(8'hFB, 2, 1'b0);  // frame 5: full, channel 2 off, channel 7 on, TOT
-    wait_count(frame_start(5) + 500);
+    env.wait_count(frame_start(5) + 500);
     configure(8'hDB, 2, 1'b0);  // frame 6: channel 5 off mid-pulse
 
     // Other channels keep going after channel 5 left
     sprinkle(8'hDB, frame_start(6) + 200, frame_start(7) - 300, 6, 2000.0);
-    wait_count(frame_start(7) + 200);
-    foreach (model.hits[i]) begin
-      if (model.hits[i].channel == 2 && model.hits[i].cycle == frame_start(5) - 1) begin
-        model.hits[i].may_lose = 1'b1;
+    env.wait_count(frame_start(7) + 200);
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].channel == 2 && env.model.hits[i].cycle == frame_start(5) - 1) begin
+        env.model.hits[i].may_lose = 1'b1;
       end
     end
-    finish(8, model.epoch);
+    finish(8, env.model.epoch);
   endtask
 
   task automatic test_span_mismatch();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      line.set_line(channel, 280, 1'b1, 32'(100 + channel));
+      env.line.set_line(channel, 280, 1'b1, 32'(100 + channel));
     end
     configure(8'hFF, 0, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int i = 0; i < 12; i++) begin
-        void'(gen.pulse_at_code(channel, frame_start(1) + 100 + 40 * i, 268 + i, 5.0 * PERIOD_PS));
-        void'(gen.pulse_at_code(
+        void'(env.gen.pulse_at_code(
+            channel, frame_start(1) + 100 + 40 * i, 268 + i, 5.0 * PERIOD_PS
+        ));
+        void'(env.gen.pulse_at_code(
             channel, frame_start(1) + 1000 + 40 * i, 20 * i + 10, 5.0 * PERIOD_PS
         ));
       end
     end
-    warm_up(8'hFF, frame_start(1) + 2000);
+    env.warm_up(8'hFF, frame_start(1) + 2000);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int i = 0; i < 12; i++) begin
-        void'(gen.pulse_at_code(channel, frame_start(2) + 100 + 40 * i, 268 + i, 5.0 * PERIOD_PS));
+        void'(env.gen.pulse_at_code(channel, frame_start(2) + 100 + 40 * i, 268 + i,
+                                    5.0 * PERIOD_PS));
       end
     end
-    wait_count(frame_start(2) + 1000);
+    env.wait_count(frame_start(2) + 1000);
     configure(8'h00, 0, 1'b0);
-    wait_count(frame_start(3) + 1000);
+    env.wait_count(frame_start(3) + 1000);
     configure(8'hFF, 0, 1'b0);
-    gen.allow_late = 1'b1;
+    env.gen.allow_late = 1'b1;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int i = 0; i < 12; i++) begin
-        void'(gen.pulse_at_code(channel, frame_start(4) + 20 + 40 * i, 268 + i, 5.0 * PERIOD_PS));
+        void'(
+            env.gen.pulse_at_code(channel, frame_start(4) + 20 + 40 * i, 268 + i, 5.0 * PERIOD_PS));
       end
-      void'(gen.pulse_at_code(channel, frame_start(4) + 1000, 0, 5.0 * PERIOD_PS));
-      void'(gen.pulse_at_code(channel, frame_start(4) + 1040, 279, 5.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(channel, frame_start(4) + 1000, 0, 5.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(channel, frame_start(4) + 1040, 279, 5.0 * PERIOD_PS));
     end
-    finish(5, model.epoch);
+    finish(5, env.model.epoch);
   endtask
 
   // Idle gating with sparse pulses while GATED_LO is polled. A first pulse
@@ -567,13 +399,13 @@ module tb_tdc8;
     logic [7:0] enabled = 8'h3F;
     int offsets[$] = '{-2, -1, 0, 1, 2, 6};
     int limit;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     trailer_limit = 64;
     idle_gate = 1'b1;
     limit = (idle_cycles > GATE_DRAIN) ? idle_cycles : GATE_DRAIN;
     configure(enabled, 1, 1'b0);
-    warm_up(enabled, frame_start(1) + 100);
-    wait_count(frame_start(1) + 1200);
+    env.warm_up(enabled, frame_start(1) + 100);
+    env.wait_count(frame_start(1) + 1200);
 
     gated_polling   = 1'b1;
     gated_poll_done = 1'b0;
@@ -586,171 +418,155 @@ module tb_tdc8;
 
     foreach (offsets[i]) begin
       for (int channel = 0; channel < 6; channel++) begin
-        longint first_pulse = count + 5;
+        longint first_pulse = env.count + 5;
         longint edge_cycle;
-        if (!gen.pulse_at_code(channel, first_pulse, $urandom_range(200, 8), 3.0 * PERIOD_PS))
-          fail($sformatf("channel %0d: no room for a pulse at %0d", channel, first_pulse));
-        wait_count(first_pulse + 12);
+        if (!env.gen.pulse_at_code(channel, first_pulse, $urandom_range(200, 8), 3.0 * PERIOD_PS))
+          env.fail($sformatf("channel %0d: no room for a pulse at %0d", channel, first_pulse));
+        env.wait_count(first_pulse + 12);
         edge_cycle = last_wake[channel] + 3 + limit - 2 + offsets[i];
-        if (edge_cycle <= count + 1) begin
-          fail($sformatf("channel %0d: pulse for cycle %0d placed too late", channel, edge_cycle));
+        if (edge_cycle <= env.count + 1) begin
+          env.fail($sformatf("channel %0d: pulse for cycle %0d placed too late", channel, edge_cycle
+                   ));
           continue;
         end
-        if (!gen.pulse_at_code(channel, edge_cycle, $urandom_range(200, 8), 3.0 * PERIOD_PS))
-          fail($sformatf("channel %0d: no room for a pulse at %0d", channel, edge_cycle));
-        wait_count(edge_cycle + 20);
+        if (!env.gen.pulse_at_code(channel, edge_cycle, $urandom_range(200, 8), 3.0 * PERIOD_PS))
+          env.fail($sformatf("channel %0d: no room for a pulse at %0d", channel, edge_cycle));
+        env.wait_count(edge_cycle + 20);
       end
     end
 
     // Sparse random pulses and edges at the frame end
-    sprinkle(enabled, count + 200, frame_start(3) - 100, 6, 2000.0);
+    sprinkle(enabled, env.count + 200, frame_start(3) - 100, 6, 2000.0);
     for (int channel = 0; channel < 6; channel++) begin
-      void'(gen.pulse_at_code(channel, frame_start(3) - 1, 150 + channel, 2.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(channel, frame_start(3) - 1, 150 + channel, 2.0 * PERIOD_PS));
     end
-    wait_count(frame_start(3) + 200);
+    env.wait_count(frame_start(3) + 200);
     gated_polling = 1'b0;
     wait (gated_poll_done);
 
     for (int channel = 0; channel < 6; channel++) begin
-      if (test_mode) break;
+      if (env.test_mode) break;
       if (gated_seen[channel] == 0 || open_seen[channel] == 0) begin
-        fail($sformatf("channel %0d: %0d reads gated, %0d open", channel, gated_seen[channel],
-                       open_seen[channel]));
+        env.fail($sformatf(
+                 "channel %0d: %0d reads gated, %0d open",
+                 channel,
+                 gated_seen[channel],
+                 open_seen[channel]
+                 ));
       end
     end
-    if (gated_seen[7] == 0 && !test_mode) fail("disabled channel 7 never read gated");
-    if (gated_seen[7] != 0 && test_mode) fail("channel 7 read gated in test mode");
-    finish(4, model.epoch);
+    if (gated_seen[7] == 0 && !env.test_mode) env.fail("disabled channel 7 never read gated");
+    if (gated_seen[7] != 0 && env.test_mode) env.fail("channel 7 read gated in test mode");
+    finish(4, env.model.epoch);
   endtask
 
   task automatic test_gated_groups();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     configure(8'h0F, 0, 1'b0);
     for (int channel = 0; channel < 4; channel++) begin
-      void'(gen.poisson(channel, frame_start(1) + 50, frame_start(5) - 50, 2.0, 1000.0, 20000.0));
+      void'(
+          env.gen.poisson(channel, frame_start(1) + 50, frame_start(5) - 50, 2.0, 1000.0, 20000.0));
     end
     trailer_limit = 64;
-    finish(5, model.epoch);
+    finish(5, env.model.epoch);
   endtask
 
-  function automatic void check_trailer_times(longint first_frame, int limit);
-    foreach (stream.frames[i]) begin
-      tw_frame frame = stream.frames[i];
-      longint  accepted;
-      if (frame.epoch != stream.epoch || longint'(frame.number) < first_frame) continue;
-      accepted = longint'(frame.trailer_cycle) - sink_offset;
-      if (accepted - frame_start(longint'(frame.number) + 1) > limit) begin
-        fail($sformatf(
-             "frame %0d trailer accepted %0d cycles after its end",
-             frame.number,
-             accepted - frame_start(
-                 longint'(frame.number) + 1
-             )
-             ));
-      end
-    end
-  endfunction
 
   task automatic test_backpressure();
-    board.expect_no_loss = 1'b0;
-    sink.ready_percent   = 50;
+    env.board.expect_no_loss = 1'b0;
+    env.sink.ready_percent   = 50;
     configure(8'hFF, 0, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.poisson(channel, frame_start(1) + 50, frame_start(7) - 50, 4.0, 1000.0, 20000.0));
+      void'(
+          env.gen.poisson(channel, frame_start(1) + 50, frame_start(7) - 50, 4.0, 1000.0, 20000.0));
     end
-    wait_count(frame_start(3) + 300);
-    sink.stall(int'(3 * FRAME));
-    wait_count(frame_start(6) + 300);
-    sink.ready_percent = 100;
-    finish(9, model.epoch);
+    env.wait_count(frame_start(3) + 300);
+    env.sink.stall(int'(3 * FRAME));
+    env.wait_count(frame_start(6) + 300);
+    env.sink.ready_percent = 100;
+    finish(9, env.model.epoch);
   endtask
 
   task automatic test_reset_traffic();
     logic [31:0] value;
     logic slverr;
-    int first_epoch = model.epoch;
-    board.expect_no_loss = 1'b1;
+    int first_epoch = env.model.epoch;
+    env.board.expect_no_loss = 1'b1;
     configure(8'hFF, 1, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.poisson(channel, frame_start(1) + 50, frame_start(4), 4.0, 1000.0, 20000.0));
+      void'(env.gen.poisson(channel, frame_start(1) + 50, frame_start(4), 4.0, 1000.0, 20000.0));
     end
-    wait_count(frame_start(2) + 1234);
+    env.wait_count(frame_start(2) + 1234);
 
     // Reset in mid-traffic, APB setup in the first cycle after it
-    @(negedge clk);
-    rst_n = 1'b0;
-    sink.active = 1'b0;
-    sink.reset();
-    repeat (8) @(negedge clk);
-    line.clear();
-    model.reset();
-    stream.reset();
-    gen.restart();
+    env.enter_reset();
+    repeat (8) @(negedge env.clk);
     fork
       begin
-        @(negedge clk);
-        sink.active = 1'b1;
-        rst_n = 1'b1;
+        @(negedge env.clk);
+        env.leave_reset();
       end
-      bfm.read(ID, value, slverr);
+      env.bfm.read(ID, value, slverr);
     join
-    if (value !== 32'h5457_4443 || slverr !== 1'b0) begin
-      fail($sformatf("first read after reset: ID %08h PSLVERR %b", value, slverr));
+    if (value !== ID_VALUE || slverr !== 1'b0) begin
+      env.fail($sformatf("first read after reset: ID %08h PSLVERR %b", value, slverr));
     end
-    @(negedge clk);
-    sink_offset = longint'(sink.cycle) - count;
+    @(negedge env.clk);
+    env.sink_offset = longint'(env.sink.cycle) - env.count;
 
     configure(8'hFF, 0, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.poisson(channel, frame_start(1) + 50, frame_start(3) - 50, 4.0, 1000.0, 20000.0));
+      void'(
+          env.gen.poisson(channel, frame_start(1) + 50, frame_start(3) - 50, 4.0, 1000.0, 20000.0));
     end
     // Hits of the first epoch may be cut by the reset; only unexpected ones count there
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == first_epoch) model.hits[i].may_lose = 1'b1;
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == first_epoch) env.model.hits[i].may_lose = 1'b1;
     end
     finish(4, first_epoch);
   endtask
 
   task automatic test_bubbles_drift();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      line.set_line(channel, 268, 1'b0, 32'(200 + channel));
+      env.line.set_line(channel, 268, 1'b0, 32'(200 + channel));
     end
     configure(8'hFF, 1, 1'b0);
-    warm_up(8'hFF, frame_start(1) + 100);
+    env.warm_up(8'hFF, frame_start(1) + 100);
     // Codes within a few taps of the drifting span are left out: the block
     // may take them for late edges until its P0 follows the drift.
-    gen.start_guard_ps  = 30.0;
-    line.bubble_percent = 30;
-    line.meta_percent   = 30;
-    line.miss_percent   = 50;
+    env.gen.start_guard_ps  = 30.0;
+    env.line.bubble_percent = 30;
+    env.line.meta_percent   = 30;
+    env.line.miss_percent   = 50;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.poisson(channel, frame_start(2), frame_start(5), 3.0, 1000.0, 20000.0));
+      void'(env.gen.poisson(channel, frame_start(2), frame_start(5), 3.0, 1000.0, 20000.0));
       // Regular lone edges near tap 0 keep P0 measured as the bins drift
       for (longint cycle = frame_start(2) + 7 * channel; cycle < frame_start(5); cycle += 400) begin
-        void'(gen.pulse_at_code(channel, cycle, 1 + int'(cycle % 2), 8.0 * PERIOD_PS));
+        void'(env.gen.pulse_at_code(channel, cycle, 1 + int'(cycle % 2), 8.0 * PERIOD_PS));
       end
     end
     for (int step = 0; step < 24; step++) begin
-      wait_count(frame_start(2) + 512 * step);
-      line.set_temperature(1.0 + 0.004 * $sin(real'(step) * 0.5));
+      env.wait_count(frame_start(2) + 512 * step);
+      env.line.set_temperature(1.0 + 0.004 * $sin(real'(step) * 0.5));
     end
-    line.set_temperature(1.0);
-    finish(6, model.epoch);
+    env.line.set_temperature(1.0);
+    finish(6, env.model.epoch);
   endtask
 
   task automatic test_random();
-    board.expect_no_loss = 1'b1;
-    gen.no_straddle = 1'b1;
+    env.board.expect_no_loss = 1'b1;
+    env.gen.no_straddle = 1'b1;
     configure(8'hFF, 0, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.poisson(channel, frame_start(1) + 20, frame_start(8) - 20, 2.0, 1000.0, 100000.0));
+      void'(env.gen.poisson(channel, frame_start(1) + 20, frame_start(8) - 20, 2.0, 1000.0,
+                            100000.0));
     end
     for (longint frame = 1; frame < 7; frame++) begin
-      wait_count(frame_start(frame) + 1000 + $urandom_range(2000));
+      env.wait_count(frame_start(frame) + 1000 + $urandom_range(2000));
       configure(8'($urandom_range(255)), $urandom_range(2), 1'($urandom_range(1)));
     end
-    finish(9, model.epoch);
+    finish(9, env.model.epoch);
   endtask
 
   // LONG STALL
@@ -763,10 +579,10 @@ module tb_tdc8;
     int occupancy = 0;
     int worst = 0;
     int next = 0;
-    foreach (model.hits[i]) begin
-      tw_exp_hit hit = model.hits[i];
+    foreach (env.model.hits[i]) begin
+      tw_exp_hit hit = env.model.hits[i];
       longint cycle = hit.cycle;
-      if (hit.epoch != model.epoch || hit.channel != channel) continue;
+      if (hit.epoch != env.model.epoch || hit.channel != channel) continue;
       if (hit.edge_type == 2 && !hit.tot_ovf) cycle += longint'(hit.width >> 12);
       if (cycle >= first_cycle && cycle <= last_cycle) arrivals.push_back(cycle);
     end
@@ -784,24 +600,25 @@ module tb_tdc8;
 
   function automatic int hits_between(longint first_cycle, longint last_cycle);
     int total = 0;
-    foreach (model.hits[i]) begin
-      tw_exp_hit hit = model.hits[i];
-      if (hit.epoch == model.epoch && hit.cycle >= first_cycle && hit.cycle <= last_cycle) total++;
+    foreach (env.model.hits[i]) begin
+      tw_exp_hit hit = env.model.hits[i];
+      if (hit.epoch == env.model.epoch && hit.cycle >= first_cycle && hit.cycle <= last_cycle)
+        total++;
     end
     return total;
   endfunction
 
-  function automatic tw_frame received_frame(longint number);
-    foreach (stream.frames[i]) begin
-      if (stream.frames[i].epoch == stream.epoch && longint'(stream.frames[i].number) == number) begin
-        return stream.frames[i];
+  function automatic tw_frame frame_of(longint number);
+    foreach (env.stream.frames[i]) begin
+      if (env.stream.frames[i].epoch == env.stream.epoch && longint'(env.stream.frames[i].number) == number) begin
+        return env.stream.frames[i];
       end
     end
     return null;
   endfunction
 
   function automatic longint trailer_count(tw_frame frame);
-    return longint'(frame.trailer_cycle) - sink_offset;
+    return longint'(frame.trailer_cycle) - env.sink_offset;
   endfunction
 
   // Eight channels at 16 MHz bring 128 Mhit/s to the one group, 0.223 hits a
@@ -842,30 +659,30 @@ module tb_tdc8;
     void'($value$plusargs("EXTRA_FRAMES=%d", extra));
     stall_b_end = frame_start(7 + extra) + 300;
     last_frame = 10 + extra;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     configure(8'hFF, edge_mode, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.poisson(
+      void'(env.gen.poisson(
           channel, frame_start(1) + 50, frame_start(7 + extra), 16.0, 1000.0, 5000.0
       ));
-      void'(gen.poisson(
+      void'(env.gen.poisson(
           channel, frame_start(7 + extra), frame_start(last_frame) - 50, 4.0, 1000.0, 5000.0
       ));
     end
 
-    wait_count(stall_a_start);
-    sink.stall(int'(stall_a_end - stall_a_start));
-    wait_count(stall_b_start);
-    sink.stall(int'(stall_b_end - stall_b_start));
+    env.wait_count(stall_a_start);
+    env.sink.stall(int'(stall_a_end - stall_a_start));
+    env.wait_count(stall_b_start);
+    env.sink.stall(int'(stall_b_end - stall_b_start));
 
     // Hits of the stalls may be lost. A hit still on its way to the merger
     // when stall B began is lost with frame 4 at its deadline, and one that
     // arrives just after a release may still find the buffer full.
-    wait_frame_received(last_frame);
-    stream.poll();
-    foreach (model.hits[i]) begin
-      tw_exp_hit hit = model.hits[i];
-      if (hit.epoch != model.epoch) continue;
+    env.wait_frame_received(last_frame);
+    env.stream.poll();
+    foreach (env.model.hits[i]) begin
+      tw_exp_hit hit = env.model.hits[i];
+      if (hit.epoch != env.model.epoch) continue;
       if ((hit.cycle >= stall_a_start - DROP_MARGIN && hit.cycle <= stall_a_end + DROP_MARGIN) ||
           (hit.cycle >= stall_b_start - DROP_MARGIN && hit.cycle <= stall_b_end + DROP_MARGIN)) begin
         hit.may_lose = 1'b1;
@@ -876,19 +693,21 @@ module tb_tdc8;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       int worst = fifo_worst(channel, interval, frame_start(1), frame_start(last_frame));
       if (worst >= 8) begin
-        fail($sformatf("channel %0d: generated hits could fill its FIFO (%0d)", channel, worst));
+        env.fail($sformatf("channel %0d: generated hits could fill its FIFO (%0d)", channel, worst
+                 ));
       end
     end
 
     // STALL A FILLED THE BUFFER
-    frame = received_frame(2);
-    if (frame == null) fail("frame 2 not received");
+    frame = frame_of(2);
+    if (frame == null) env.fail("frame 2 not received");
     else begin
       longint trailer_delay = trailer_count(frame) - frame_start(3);
       if (trailer_delay >= 1024) begin
-        fail($sformatf(
-             "frame 2 trailer %0d cycles after its end: the buffer fill is not shown", trailer_delay
-             ));
+        env.fail(
+            $sformatf(
+            "frame 2 trailer %0d cycles after its end: the buffer fill is not shown", trailer_delay
+            ));
       end
       held_a = 0;
       foreach (frame.hits[h]) begin
@@ -896,21 +715,21 @@ module tb_tdc8;
       end
       arrived_a = hits_between(stall_a_start, stall_a_end);
       lost_a = frame.lost_count;
-      if (received_frame(3) != null) lost_a += received_frame(3).lost_count;
+      if (frame_of(3) != null) lost_a += frame_of(3).lost_count;
       $display("RESULT stall A: %0d hits arrived, %0d sent, %0d lost, trailer %0d after the end",
                arrived_a, held_a, lost_a, trailer_delay);
       if (lost_a < arrived_a - BUFFER_HITS - FIFO_HITS - OUTPUT_SLACK) begin
-        fail($sformatf(
-             "stall A: %0d hits arrived, only %0d lost with a %0d-hit buffer",
-             arrived_a,
-             lost_a,
-             BUFFER_HITS
-             ));
+        env.fail($sformatf(
+                 "stall A: %0d hits arrived, only %0d lost with a %0d-hit buffer",
+                 arrived_a,
+                 lost_a,
+                 BUFFER_HITS
+                 ));
       end
       // The buffer holds its 512 hits until the release
       if (held_a < BUFFER_HITS - FIFO_HITS) begin
-        fail($sformatf("stall A: only %0d of its hits sent by a %0d-hit buffer", held_a, BUFFER_HITS
-             ));
+        env.fail($sformatf(
+                 "stall A: only %0d of its hits sent by a %0d-hit buffer", held_a, BUFFER_HITS));
       end
     end
 
@@ -919,12 +738,12 @@ module tb_tdc8;
     // about 130 words of its frame. It can only have been sent in frame 4 if
     // the frame was held open past its deadline, unless that many words fit
     // between the buffer and the port.
-    frame = received_frame(4);
+    frame = frame_of(4);
     if (frame != null) begin
       foreach (frame.hits[h]) begin
         if (longint'(frame.hits[h][47:36]) > stall_b_start + 600 - frame_start(4)) begin
-          string text = board.describe_word(frame.hits[h]);
-          fail($sformatf("frame 4 sent a hit stalled past its deadline: %s", text));
+          string text = env.board.describe_word(frame.hits[h]);
+          env.fail($sformatf("frame 4 sent a hit stalled past its deadline: %s", text));
           break;
         end
       end
@@ -932,30 +751,30 @@ module tb_tdc8;
     arrived_b = hits_between(stall_b_start, stall_b_end);
     lost_b = 0;
     for (longint number = 4; number <= 7 + extra; number++) begin
-      if (received_frame(number) != null) lost_b += received_frame(number).lost_count;
+      if (frame_of(number) != null) lost_b += frame_of(number).lost_count;
     end
     $display("RESULT stall B: %0d hits arrived, %0d lost", arrived_b, lost_b);
     if (lost_b < arrived_b - BUFFER_HITS - FIFO_HITS - OUTPUT_SLACK) begin
-      fail($sformatf("stall B: %0d hits arrived, only %0d lost", arrived_b, lost_b));
+      env.fail($sformatf("stall B: %0d hits arrived, only %0d lost", arrived_b, lost_b));
     end
 
     // CATCH-UP: BACK WITHIN 64 CYCLES AFTER THE BACKLOG
     check_frame_trailers(1, 1, 64);
     check_frame_trailers(8 + extra, last_frame, 64);
-    finish(last_frame, model.epoch);
+    finish(last_frame, env.model.epoch);
   endtask
 
   task automatic check_frame_trailers(longint first_frame, longint last_frame, int limit);
     for (longint number = first_frame; number <= last_frame; number++) begin
-      tw_frame frame = received_frame(number);
+      tw_frame frame = frame_of(number);
       longint  delay;
       if (frame == null) begin
-        fail($sformatf("frame %0d not received", number));
+        env.fail($sformatf("frame %0d not received", number));
         continue;
       end
       delay = trailer_count(frame) - frame_start(number + 1);
       if (delay > limit)
-        fail($sformatf("frame %0d trailer %0d cycles after its end", number, delay));
+        env.fail($sformatf("frame %0d trailer %0d cycles after its end", number, delay));
     end
   endtask
 
@@ -1033,24 +852,24 @@ module tb_tdc8;
         checked++;
         late += edge_item.late;
         if (decoded != (half ? edge_item.code_half : edge_item.code_full)) begin
-          fail($sformatf(
-               "line model: ch %0d cycle %0d clean %0d model %0d/%0d decoded %0d half %b%s",
-               edge_item.channel,
-               edge_item.seen_cycle,
-               edge_item.clean_code,
-               edge_item.code_full,
-               edge_item.code_half,
-               decoded,
-               half,
-               edge_item.note
-               ));
+          env.fail($sformatf(
+                   "line model: ch %0d cycle %0d clean %0d model %0d/%0d decoded %0d half %b%s",
+                   edge_item.channel,
+                   edge_item.seen_cycle,
+                   edge_item.clean_code,
+                   edge_item.code_full,
+                   edge_item.code_half,
+                   decoded,
+                   half,
+                   edge_item.note
+                   ));
         end
       end
     end
     $display("RESULT test=line_model edges=%0d late=%0d widest_bin=%0.2f", checked, late,
              probe.widest_bin_ratio(0));
-    if (checked < 1000) fail("line model: too few edges checked");
-    if (errors != 0) $fatal(1, "TB FAIL line_model: %0d errors", errors);
+    if (checked < 1000) env.fail("line model: too few edges checked");
+    if (env.errors != 0) $fatal(1, "TB FAIL line_model: %0d errors", env.errors);
     $display("TB PASS");
     $finish;
   endtask
@@ -1079,24 +898,11 @@ module tb_tdc8;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("IDLE_GATE=%d", idle_gate));
     void'($value$plusargs("IDLE_CYCLES=%d", idle_cycles));
-    void'($value$plusargs("TEST_MODE=%d", test_mode));
+    void'($value$plusargs("TEST_MODE=%d", env.test_mode));
     foreach (last_wake[channel]) last_wake[channel] = -1_000_000;
-    bfm = new(apb);
-    sink = new(axis);
-    stream = new(sink);
-    line = new(NUM_CHANNELS, NUM_TAPS);
-    model = new(NUM_CHANNELS);
-    board = new(model, stream);
-    gen = new(line);
-    if (!stream.crc_selftest()) fail("CRC self-test");
-    fork
-      sink.run();
-      stream.run();
-    join_none
-    reset_block(5);
+    env.start(5);
     run_test(test_name);
   end
 

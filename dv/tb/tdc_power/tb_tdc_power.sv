@@ -6,202 +6,67 @@ module tb_tdc_power #(
   import tw_env_pkg::*;
   import tw_model_pkg::*;
   import tw_power_pkg::*;
+  import tw_top_pkg::*;
 
   localparam int NUM_TAPS = 384;
-  localparam longint FRAME = 4096;
-  localparam real PERIOD_PS = 1739.0;
   localparam logic [63:0] ALL_CHANNELS = (NUM_CHANNELS == 64) ? '1 : (64'd1 << NUM_CHANNELS) - 1;
 
-  // REGISTER OFFSETS
-  localparam logic [11:0] ID = 12'h000;
-  localparam logic [11:0] CH_EN_LO = 12'h010;
-  localparam logic [11:0] CH_EN_HI = 12'h014;
-  localparam logic [11:0] MODE = 12'h018;
-  localparam logic [11:0] TOT_MAX = 12'h01C;
-  localparam logic [11:0] APPLY = 12'h024;
-  localparam logic [11:0] PWR_CTRL = 12'h040;
-  localparam logic [11:0] GATED_LO = 12'h05C;
-  localparam logic [11:0] GATED_HI = 12'h060;
-  localparam logic [11:0] ENC_ERR = 12'h064;
-  localparam logic [11:0] STAT_LOST = 12'h100;
-
-  // CLOCK, RESET AND BLOCK UNDER TEST
-  logic clk;
-  logic rst_n = 1'b0;
-  longint count;
-  longint max_cycles = 400000;
-  logic test_mode = 1'b0;
-  logic trigger = 1'b0;
-
-  tw_apb_if apb (.clk(clk));
-  tw_axis_if axis (.clk(clk));
-
-  logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot;
-  logic [NUM_CHANNELS-1:0] tdl_activity;
-  logic [NUM_CHANNELS-1:0] tdl_enable;
-  logic tdl_half_res;
-  logic irq;
-
-  tw_tdc_harness #(
+  tw_tdc_env #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_TAPS(NUM_TAPS)
-  ) harness (
-      .clk(clk),
-      .rst_n(rst_n),
-      .count(count),
-      .max_cycles(max_cycles),
-      .test_mode(test_mode),
-      .trigger(trigger),
-      .tdl_snapshot(tdl_snapshot),
-      .tdl_activity(tdl_activity),
-      .tdl_enable(tdl_enable),
-      .tdl_half_res(tdl_half_res),
-      .irq(irq),
-      .apb(apb),
-      .axis(axis)
-  );
+  ) env ();
 
-  // ENVIRONMENT
-  tw_apb_bfm bfm;
-  tw_axis_sink sink;
-  tw_stream_checker stream;
-  tw_tdl_model line;
-  tw_ref_model model;
-  tw_scoreboard board;
-  tw_hit_gen gen;
   tw_power_model power;
-  int errors;
   string test_name;
-  longint sink_offset;  // sink cycle minus count
-  int control_errors;
   int trailer_limit;  // cycles from a frame's end to its trailer, 0 unchecked
   bit need_gated_checks;  // the test must see GATED both set and clear where the rule fixes it
   int gated_reads;
   int gated_failures;
   int compared_words;
-  longint trailer_worst;  // cycles from a frame's end to its trailer, largest seen
 
   // Edges of a first pass, kept to replay them after a reset
   typedef struct {
-    int channel;
+    int  channel;
     real time_ps;
-    bit rising;
+    bit  rising;
   } recorded_edge_t;
   recorded_edge_t recorded[$];
 
-  function void fail(string text);
-    errors++;
-    $error("TB %s", text);
-  endfunction
-
-  // DELAY-LINE DRIVER
-  // Every falling edge: record the line controls of this cycle, sample its
-  // snapshot, put the snapshot of three cycles back and the activity of two
-  // cycles back on the ports, and feed the reference model.
-  always @(negedge clk) begin
-    if (line != null && rst_n) begin
-      automatic tw_cfg cfg = model.cfg_at(count);
-      line.set_controls(count, 64'(tdl_enable), tdl_half_res);
-      line.sample(count);
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = line.snapshot_of(count - 3, channel);
-        tdl_activity[channel] = line.activity_of(count - 2, channel);
-      end
-      while (line.seen_queue.size() > 0) model.process_edge(line.seen_queue.pop_front());
-      model.tick(count - 1);
-      if (tdl_enable !== cfg.ch_en[NUM_CHANNELS-1:0] || tdl_half_res !== cfg.half) begin
-        control_errors++;
-        if (control_errors <= 5)
-          fail($sformatf(
-               "cycle %0d: line enable %b half %b, expected %b and %b",
-               count,
-               tdl_enable,
-               tdl_half_res,
-               cfg.ch_en[NUM_CHANNELS-1:0],
-               cfg.half
-               ));
-        else errors++;
-      end
-    end else begin
-      tdl_snapshot = '0;
-      tdl_activity = '0;
-    end
-  end
-
   // PORT MONITOR
   // At each rising edge, the delay-line ports as the block samples them
-  always @(posedge clk) begin
-    if (power != null && rst_n) begin
+  always @(posedge env.clk) begin
+    if (power != null && env.rst_n) begin
       automatic logic [383:0] snapshots[] = new[NUM_CHANNELS];
       automatic bit activity[] = new[NUM_CHANNELS];
       automatic string text;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        snapshots[channel] = tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS];
-        activity[channel]  = tdl_activity[channel];
+        snapshots[channel] = env.tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS];
+        activity[channel]  = env.tdl_activity[channel];
       end
-      text = power.sample(count, snapshots, activity, tdl_half_res, test_mode);
-      if (text != "") fail({"activity flag:", text});
+      text = power.sample(env.count, snapshots, activity, env.tdl_half_res, env.test_mode);
+      if (text != "") env.fail({"activity flag:", text});
     end
   end
 
-  // QUIET OUTPUTS IN RESET
-  always @(negedge clk) begin
-    if (!rst_n && line != null) begin
-      if (apb.pready !== 1'b0) fail("pready not low in reset");
-      if (axis.tvalid !== 1'b0) fail("tvalid not low in reset");
-    end
-  end
-
-  // HELPERS
-  task automatic enter_reset();
-    @(negedge clk);
-    rst_n = 1'b0;
-    sink.active = 1'b0;
-    sink.reset();
-  endtask
-
+  // RESET
+  // The gate model restarts with the block
   task automatic leave_reset();
-    line.clear();
-    model.reset();
-    stream.reset();
+    env.leave_reset();
     power.reset();
-    gen.restart();
-    sink.active = 1'b1;
-    rst_n = 1'b1;
   endtask
 
   task automatic reset_block(int cycles);
-    enter_reset();
-    repeat (cycles) @(negedge clk);
+    env.enter_reset();
+    repeat (cycles) @(negedge env.clk);
     leave_reset();
-    @(negedge clk);
-    sink_offset = longint'(sink.cycle) - count;
+    @(negedge env.clk);
+    env.sink_offset = longint'(env.sink.cycle) - env.count;
   endtask
 
-  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
-    logic slverr;
-    bfm.write(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("write 0x%03h: PSLVERR", addr));
-    model.apb_write(addr, data, 4'hF, count);
-  endtask
-
-  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
-    bfm.read(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("read 0x%03h: PSLVERR", addr));
-  endtask
-
-  // Writes the A registers and APPLY; they act from the next boundary
-  task automatic configure(logic [63:0] channels, int edge_mode, bit half);
-    write_reg(CH_EN_LO, channels[31:0]);
-    if (NUM_CHANNELS > 32) write_reg(CH_EN_HI, channels[63:32]);
-    write_reg(MODE, {23'd0, half, 2'd0, 2'(edge_mode), 4'd0});
-    write_reg(APPLY, 32'd1);
-  endtask
-
+  // GATE READS
   // Acts at the next boundary without APPLY
   task automatic set_power(bit idle_gate, int idle_cycles);
-    write_reg(PWR_CTRL, {8'd0, 16'(idle_cycles), 7'd0, idle_gate});
+    env.write_reg(PWR_CTRL, pwr_ctrl_value(idle_gate, idle_cycles));
   endtask
 
   // Reads GATED and checks every bit against the gate model. The bus model
@@ -209,145 +74,86 @@ module tb_tdc_power #(
   task automatic read_gated(output logic [63:0] value);
     logic [31:0] word;
     string text;
-    read_reg(GATED_LO, word);
+    env.read_reg(GATED_LO, word);
     value = 64'(word);
-    text = power.check_read(count - 2, 0, word);
+    text  = power.check_read(env.count - 2, 0, word);
     if (NUM_CHANNELS > 32) begin
-      read_reg(GATED_HI, word);
+      env.read_reg(GATED_HI, word);
       value[63:32] = word;
-      text = {text, power.check_read(count - 2, 32, word)};
+      text = {text, power.check_read(env.count - 2, 32, word)};
     end
     gated_reads++;
     if (text != "") begin
       gated_failures++;
-      if (gated_failures <= 10) fail({"GATED:", text});
-      else errors++;
+      if (gated_failures <= 10) env.fail({"GATED:", text});
+      else env.errors++;
     end
   endtask
 
   // Polls GATED until the count reaches the target
   task automatic watch(longint target);
     logic [63:0] value;
-    while (count < target) read_gated(value);
+    while (env.count < target) read_gated(value);
   endtask
-
-  task automatic wait_count(longint target);
-    while (count < target) @(negedge clk);
-  endtask
-
-  function automatic longint frame_start(longint frame);
-    return frame * FRAME;
-  endfunction
-
-  task automatic wait_frame_received(longint frame);
-    forever begin
-      @(negedge clk);
-      stream.poll();
-      if (stream.frames.size() > 0 && stream.frames[$].epoch == stream.epoch &&
-          stream.frames[$].number >= frame) begin
-        break;
-      end
-    end
-  endtask
-
-  function automatic tw_frame received_frame(int epoch, longint number);
-    foreach (stream.frames[i]) begin
-      if (stream.frames[i].epoch == epoch && longint'(stream.frames[i].number) == number) begin
-        return stream.frames[i];
-      end
-    end
-    return null;
-  endfunction
-
-  function automatic void check_trailer_times(longint first_frame, int limit);
-    foreach (stream.frames[i]) begin
-      tw_frame frame = stream.frames[i];
-      longint  delay;
-      if (frame.epoch != stream.epoch || longint'(frame.number) < first_frame) continue;
-      delay = longint'(frame.trailer_cycle) - sink_offset - frame_start(longint'(frame.number) + 1);
-      if (delay > trailer_worst) trailer_worst = delay;
-      if (delay > limit) begin
-        fail($sformatf("frame %0d trailer accepted %0d cycles after its end", frame.number, delay));
-      end
-    end
-  endfunction
 
   // FINAL CHECKS
   task automatic finish(longint last_frame, int first_epoch);
     logic [31:0] value;
     int lost_sum;
-    wait_frame_received(last_frame);
-    stream.poll();
-    board.check(first_epoch, model.epoch);
+    env.wait_frame_received(last_frame);
+    env.stream.poll();
+    env.board.check(first_epoch, env.model.epoch);
     if (trailer_limit > 0) begin
-      check_trailer_times(1, trailer_limit);
+      env.check_trailer_times(1, trailer_limit);
       $display("RESULT test=%s trailer_worst=%0d cycles after the frame end", test_name,
-               trailer_worst);
+               env.trailer_worst);
     end
 
     // GATED_HI OF A SMALL BUILD
     if (NUM_CHANNELS <= 32) begin
-      read_reg(GATED_HI, value);
-      if (value !== 32'd0) fail($sformatf("GATED_HI reads %08h in a %0d-channel build", value,
-                                          NUM_CHANNELS));
+      env.read_reg(GATED_HI, value);
+      if (value !== 32'd0)
+        env.fail($sformatf("GATED_HI reads %08h in a %0d-channel build", value, NUM_CHANNELS));
     end
 
-    // COUNTERS
-    read_reg(ENC_ERR, value);
-    if (int'(value) != model.enc_err_count) begin
-      fail($sformatf("ENC_ERR reads %0d, expected %0d", value, model.enc_err_count));
-    end
-    lost_sum = 0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      read_reg(STAT_LOST + 12'(4 * channel), value);
-      lost_sum += int'(value);
-      if (int'(value) != board.missing_of[channel]) begin
-        fail($sformatf(
-             "STAT_LOST[%0d] reads %0d, %0d hits of the channel are missing",
-             channel,
-             value,
-             board.missing_of[channel]
-             ));
-      end
-    end
-
+    env.check_counters(lost_sum);
     $display(
         "RESULT test=%s frames=%0d hits_expected=%0d matched=%0d missing=%0d stat_lost=%0d compared_words=%0d",
-        test_name, stream.frames.size(), board.matched + board.missing + board.unchecked,
-        board.matched, board.missing, lost_sum, compared_words);
+        test_name, env.stream.frames.size(),
+        env.board.matched + env.board.missing + env.board.unchecked, env.board.matched,
+        env.board.missing, lost_sum, compared_words);
     $display(
         "RESULT test=%s activity_checks=%0d gated_reads=%0d gated_set_checks=%0d gated_clear_checks=%0d",
         test_name, power.activity_checks, gated_reads, power.gated_checks, power.open_checks);
-    if (board.matched == 0) fail("no hit was checked");
-    if (power.activity_checks == 0) fail("no activity flag was checked");
+    if (env.board.matched == 0) env.fail("no hit was checked");
+    if (power.activity_checks == 0) env.fail("no activity flag was checked");
     if (need_gated_checks && (power.gated_checks == 0 || power.open_checks == 0)) begin
-      fail($sformatf(
-           "GATED checked set %0d and clear %0d times, both are needed",
-           power.gated_checks,
-           power.open_checks
-           ));
+      env.fail($sformatf(
+               "GATED checked set %0d and clear %0d times, both are needed",
+               power.gated_checks,
+               power.open_checks
+               ));
     end
-    errors += board.errors + stream.errors + sink.errors;
-    if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
-    $display("TB PASS");
-    $finish;
+    env.conclude(test_name);
   endtask
 
   // REPLAY
   function automatic void record_edges();
     recorded.delete();
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      foreach (line.edges[channel][i]) begin
-        recorded.push_back('{channel, line.edges[channel][i].time_ps, line.edges[channel][i].rising});
+      foreach (env.line.edges[channel][i]) begin
+        recorded.push_back('{channel, env.line.edges[channel][i].time_ps,
+                           env.line.edges[channel][i].rising});
       end
     end
   endfunction
 
   function automatic void replay_edges();
     foreach (recorded[i]) begin
-      tw_edge edge_item = new(recorded[i].channel, recorded[i].time_ps, recorded[i].rising,
-                              PERIOD_PS);
-      line.add_edge(edge_item);
+      tw_edge edge_item = new(
+          recorded[i].channel, recorded[i].time_ps, recorded[i].rising, PERIOD_PS
+      );
+      env.line.add_edge(edge_item);
     end
   endfunction
 
@@ -355,34 +161,34 @@ module tb_tdc_power #(
   function automatic void compare_epochs(int first_epoch, int second_epoch, longint first_frame,
                                          longint last_frame);
     for (longint number = first_frame; number <= last_frame; number++) begin
-      tw_frame first = received_frame(first_epoch, number);
-      tw_frame second = received_frame(second_epoch, number);
+      tw_frame first = env.received_frame(first_epoch, number);
+      tw_frame second = env.received_frame(second_epoch, number);
       if (first == null || second == null) begin
-        fail($sformatf("frame %0d missing from a pass", number));
+        env.fail($sformatf("frame %0d missing from a pass", number));
         continue;
       end
       if (first.hits.size() != second.hits.size()) begin
-        fail($sformatf(
-             "frame %0d: %0d hit words without gating, %0d with",
-             number,
-             first.hits.size(),
-             second.hits.size()
-             ));
+        env.fail($sformatf(
+                 "frame %0d: %0d hit words without gating, %0d with",
+                 number,
+                 first.hits.size(),
+                 second.hits.size()
+                 ));
       end else begin
         for (int h = 0; h < first.hits.size(); h++) begin
           compared_words++;
           if (first.hits[h] !== second.hits[h]) begin
-            fail($sformatf(
-                 "frame %0d word %0d: %s without gating, %s with",
-                 number,
-                 h + 1,
-                 board.describe_word(
-                     first.hits[h]
-                 ),
-                 board.describe_word(
-                     second.hits[h]
-                 )
-                 ));
+            env.fail($sformatf(
+                     "frame %0d word %0d: %s without gating, %s with",
+                     number,
+                     h + 1,
+                     env.board.describe_word(
+                         first.hits[h]
+                     ),
+                     env.board.describe_word(
+                         second.hits[h]
+                     )
+                     ));
             break;
           end
         end
@@ -390,34 +196,21 @@ module tb_tdc_power #(
       compared_words += 2;
       if (first.lost_count != second.lost_count || first.crc !== second.crc ||
           first.hit_count != second.hit_count) begin
-        fail($sformatf(
-             "frame %0d trailer: count %0d lost %0d CRC %08h without gating, %0d %0d %08h with",
-             number,
-             first.hit_count,
-             first.lost_count,
-             first.crc,
-             second.hit_count,
-             second.lost_count,
-             second.crc
-             ));
+        env.fail($sformatf(
+                 "frame %0d trailer: count %0d lost %0d CRC %08h without gating, %0d %0d %08h with",
+                 number,
+                 first.hit_count,
+                 first.lost_count,
+                 first.crc,
+                 second.hit_count,
+                 second.lost_count,
+                 second.crc
+                 ));
       end
     end
   endfunction
 
   // TRAFFIC
-  // Lone pulses near tap 0 so that every channel measures P0 before an edge
-  // at tap 0 is sent
-  task automatic warm_up(logic [63:0] channels, longint first_cycle);
-    for (int pulse = 0; pulse < 16; pulse++) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!channels[channel]) continue;
-        void'(gen.pulse_at_code(
-            channel, first_cycle + 60 * pulse, 1 + pulse % 2, 20.0 * PERIOD_PS
-        ));
-      end
-    end
-  endtask
-
   // Bursts of Poisson pulses separated by quiet spells, so channels gate and
   // wake many times
   task automatic bursts(logic [63:0] channels, longint first_cycle, longint last_cycle,
@@ -428,7 +221,7 @@ module tb_tdc_power #(
       while (cycle < last_cycle) begin
         longint burst_end = cycle + longint'($urandom_range(200, 20));
         if (burst_end > last_cycle) burst_end = last_cycle;
-        void'(gen.poisson(channel, cycle, burst_end, rate_mhz, 600.0, max_width_ps));
+        void'(env.gen.poisson(channel, cycle, burst_end, rate_mhz, 600.0, max_width_ps));
         cycle = burst_end + longint'($urandom_range(quiet_max, quiet_min));
       end
     end
@@ -439,8 +232,12 @@ module tb_tdc_power #(
     for (longint frame = first_frame; frame <= last_frame; frame++) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (!channels[channel]) continue;
-        void'(gen.pulse_at_code(channel, frame_start(frame) - 1, 5 + 31 * (channel % 8), 900.0));
-        void'(gen.pulse_at_code(channel, frame_start(frame) + 1, 250 - 17 * (channel % 8), 900.0));
+        void'(env.gen.pulse_at_code(
+            channel, frame_start(frame) - 1, 5 + 31 * (channel % 8), 900.0
+        ));
+        void'(env.gen.pulse_at_code(
+            channel, frame_start(frame) + 1, 250 - 17 * (channel % 8), 900.0
+        ));
       end
     end
   endtask
@@ -458,16 +255,18 @@ module tb_tdc_power #(
       "tot_half": begin
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
           longint cycle = frame_start(1) + 30 + 13 * channel;
-          while (cycle < frame_start(5) - 700) begin
-            int width = (cycle % 5 == 0) ? $urandom_range(450, 200) : $urandom_range(40, 1);
-            real rise = line.time_for_code(channel, cycle, $urandom_range(260, 4));
-            void'(gen.pulse(channel, rise, rise + real'(width) * PERIOD_PS + 300.0));
+          while (cycle < frame_start(
+              5
+          ) - 700) begin
+            int  width = (cycle % 5 == 0) ? $urandom_range(450, 200) : $urandom_range(40, 1);
+            real rise = env.line.time_for_code(channel, cycle, $urandom_range(260, 4));
+            void'(env.gen.pulse(channel, rise, rise + real'(width) * PERIOD_PS + 300.0));
             cycle += longint'(width + $urandom_range(300, 3));
           end
           // Open across the boundaries of frames 3 and 5
           begin
-            real rise = line.time_for_code(channel, frame_start(3) - 20 + channel, 100);
-            void'(gen.pulse(channel, rise, rise + 60.0 * PERIOD_PS));
+            real rise = env.line.time_for_code(channel, frame_start(3) - 20 + channel, 100);
+            void'(env.gen.pulse(channel, rise, rise + 60.0 * PERIOD_PS));
           end
         end
       end
@@ -494,23 +293,23 @@ module tb_tdc_power #(
   task automatic pass_actions(string variant, bit gated, longint last_frame);
     case (variant)
       "lead_trail": begin
-        configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, 1'b0);
         if (gated) set_power(1'b1, 4);
         watch(frame_start(last_frame) + 200);
       end
       "tot_half": begin
-        write_reg(TOT_MAX, 32'd300);
-        configure(ALL_CHANNELS, 2, 1'b0);
+        env.write_reg(TOT_MAX, 32'd300);
+        env.configure(ALL_CHANNELS, 2, 1'b0);
         if (gated) set_power(1'b1, 2);
         watch(frame_start(2) + 1500);
-        configure(ALL_CHANNELS, 2, 1'b1);
+        env.configure(ALL_CHANNELS, 2, 1'b1);
         watch(frame_start(3) + 1500);
-        configure(ALL_CHANNELS, 2, 1'b0);
+        env.configure(ALL_CHANNELS, 2, 1'b0);
         watch(frame_start(last_frame) + 200);
       end
       "toggle": begin
         int idle_values[5] = '{0, 1, 7, 300, 2};
-        configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, 1'b0);
         if (gated) set_power(1'b1, 3);
         for (int frame = 1; frame <= 5; frame++) begin
           watch(frame_start(frame) + 2000 + 300 * frame);
@@ -519,27 +318,27 @@ module tb_tdc_power #(
         watch(frame_start(last_frame) + 200);
       end
       "test_mode": begin
-        configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, 1'b0);
         if (gated) set_power(1'b1, 4);
         watch(frame_start(1) + 1000);
-        if (gated) test_mode = 1'b1;
+        if (gated) env.test_mode = 1'b1;
         watch(frame_start(2) + 2000);
-        test_mode = 1'b0;
+        env.test_mode = 1'b0;
         watch(frame_start(3) - 300);
-        if (gated) test_mode = 1'b1;
+        if (gated) env.test_mode = 1'b1;
         watch(frame_start(3) + 400);
-        test_mode = 1'b0;
+        env.test_mode = 1'b0;
         watch(frame_start(last_frame) + 200);
       end
       "idle_large": begin
-        configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, 1'b0);
         if (gated) set_power(1'b1, 3000);
         watch(frame_start(3) + 100);
         if (gated) set_power(1'b1, 16'hFFFF);
         watch(frame_start(last_frame) + 200);
       end
       "idle_zero": begin
-        configure(ALL_CHANNELS, 0, 1'b0);
+        env.configure(ALL_CHANNELS, 0, 1'b0);
         if (gated) set_power(1'b1, 0);
         watch(frame_start(last_frame) + 200);
       end
@@ -553,32 +352,32 @@ module tb_tdc_power #(
     logic [31:0] enc_err_gated;
     longint last_frame = (variant == "toggle") ? 7 : 6;
     int unsigned seed = $urandom();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
-    line.bubble_percent = 20;
-    line.meta_percent = 20;
+    env.line.bubble_percent = 20;
+    env.line.meta_percent = 20;
 
     // WITHOUT GATING
-    sink.ready_percent = ready_percent;
-    line.seed_perturbations(seed);
+    env.sink.ready_percent = ready_percent;
+    env.line.seed_perturbations(seed);
     schedule_traffic(variant);
     record_edges();
-    first_epoch = model.epoch;
+    first_epoch = env.model.epoch;
     pass_actions(variant, 1'b0, last_frame);
-    wait_frame_received(last_frame);
-    read_reg(ENC_ERR, enc_err_ungated);
+    env.wait_frame_received(last_frame);
+    env.read_reg(ENC_ERR, enc_err_ungated);
 
     // WITH GATING
     reset_block(6);
-    line.seed_perturbations(seed);
+    env.line.seed_perturbations(seed);
     replay_edges();
     pass_actions(variant, 1'b1, last_frame);
-    wait_frame_received(last_frame);
-    stream.poll();
-    compare_epochs(first_epoch, model.epoch, 0, last_frame);
-    read_reg(ENC_ERR, enc_err_gated);
+    env.wait_frame_received(last_frame);
+    env.stream.poll();
+    compare_epochs(first_epoch, env.model.epoch, 0, last_frame);
+    env.read_reg(ENC_ERR, enc_err_gated);
     if (enc_err_gated != enc_err_ungated) begin
-      fail($sformatf("ENC_ERR %0d without gating, %0d with", enc_err_ungated, enc_err_gated));
+      env.fail($sformatf("ENC_ERR %0d without gating, %0d with", enc_err_ungated, enc_err_gated));
     end
     finish(last_frame, first_epoch);
   endtask
@@ -591,23 +390,23 @@ module tb_tdc_power #(
     logic [63:0] value;
     logic [63:0] woken;
     int offset[];
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
     trailer_limit = 64;
     offset = new[NUM_CHANNELS];
-    configure(ALL_CHANNELS, 1, 1'b0);
+    env.configure(ALL_CHANNELS, 1, 1'b0);
     set_power(1'b1, IDLE);
 
     // SWEEP OF THE QUIET GAP
-    warm_up(ALL_CHANNELS, frame_start(1) + 20);
+    env.warm_up(ALL_CHANNELS, frame_start(1) + 20);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       longint cycle = frame_start(1) + 1100 + channel;
       for (int step = 0; step < 48; step++) begin
-        int gap = IDLE + (step + 5 * channel) % 48;
-        int code = (step % 4 == 0) ? 0 : (step % 4 == 1) ? 1 + step % 3 : $urandom_range(300, 4);
-        real rise = line.time_for_code(channel, cycle, code);
+        int  gap = IDLE + (step + 5 * channel) % 48;
+        int  code = (step % 4 == 0) ? 0 : (step % 4 == 1) ? 1 + step % 3 : $urandom_range(300, 4);
+        real rise = env.line.time_for_code(channel, cycle, code);
         real fall = rise + (step % 3 == 0 ? 600.0 : real'($urandom_range(6, 1)) * PERIOD_PS);
-        void'(gen.pulse(channel, rise, fall));
+        void'(env.gen.pulse(channel, rise, fall));
         cycle = longint'($floor(fall / PERIOD_PS)) + gap;
       end
     end
@@ -616,127 +415,134 @@ module tb_tdc_power #(
     // PULSES RIGHT AFTER GATED IS SEEN SET
     woken = '0;
     for (int round = 0; round < 6; round++) begin
-      longint give_up = count + 2000;
+      longint give_up = env.count + 2000;
       woken = '0;
-      while (woken != ALL_CHANNELS && count < give_up) begin
+      while (woken != ALL_CHANNELS && env.count < give_up) begin
         read_gated(value);
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
           if (!value[channel] || woken[channel]) continue;
           woken[channel] = 1'b1;
-          void'(gen.pulse_at_code(channel, count + 1 + round % 2, (37 * round + 11 * channel) % 270,
-                                  700.0 + 400.0 * round));
+          void'(env.gen.pulse_at_code(
+              channel,
+              env.count + 1 + round % 2,
+              (37 * round + 11 * channel) % 270,
+              700.0 + 400.0 * round
+          ));
         end
       end
-      if (woken != ALL_CHANNELS) fail($sformatf("round %0d: channels %h never read gated", round,
-                                                ALL_CHANNELS & ~woken));
-      watch(count + 60);
+      if (woken != ALL_CHANNELS)
+        env.fail($sformatf("round %0d: channels %h never read gated", round, ALL_CHANNELS & ~woken
+                 ));
+      watch(env.count + 60);
     end
     watch(frame_start(4) + 200);
-    finish(4, model.epoch);
+    finish(4, env.model.epoch);
   endtask
 
   // Channels closed for two frames, then hits in the last cycle of a frame,
   // the first cycle of the next and across the boundary
   task automatic test_long_gated();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
     trailer_limit = 64;
-    configure(ALL_CHANNELS, 1, 1'b0);
+    env.configure(ALL_CHANNELS, 1, 1'b0);
     set_power(1'b1, 32);
-    warm_up(ALL_CHANNELS, frame_start(1) + 20);
+    env.warm_up(ALL_CHANNELS, frame_start(1) + 20);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      void'(gen.pulse_at_code(channel, frame_start(1) + 1100 + 3 * channel, 120, 2000.0));
+      void'(env.gen.pulse_at_code(channel, frame_start(1) + 1100 + 3 * channel, 120, 2000.0));
       // Last cycle of frame 3, every code range
-      void'(gen.pulse_at_code(channel, frame_start(4) - 1, (channel * 47) % 300, 900.0));
+      void'(env.gen.pulse_at_code(channel, frame_start(4) - 1, (channel * 47) % 300, 900.0));
       // Last cycle of frame 4 and the first of frame 5 after a quiet frame
-      void'(gen.pulse_at_code(channel, frame_start(5) - 1, 2 + channel % 3, 1500.0));
+      void'(env.gen.pulse_at_code(channel, frame_start(5) - 1, 2 + channel % 3, 1500.0));
       // Rising in the last cycle of frame 5, falling in frame 6
       begin
-        real rise = line.time_for_code(channel, frame_start(6) - 1, 200 + channel);
-        void'(gen.pulse(channel, rise, line.time_for_code(channel, frame_start(6), 30 + channel)));
+        real rise = env.line.time_for_code(channel, frame_start(6) - 1, 200 + channel);
+        void'(env.gen.pulse(
+            channel, rise, env.line.time_for_code(channel, frame_start(6), 30 + channel)
+        ));
       end
       // Last cycle of frame 6 with the edge at tap 0
-      void'(gen.pulse_at_code(channel, frame_start(7) - 1, 0, 1500.0));
+      void'(env.gen.pulse_at_code(channel, frame_start(7) - 1, 0, 1500.0));
     end
     watch(frame_start(7) + 300);
-    finish(7, model.epoch);
+    finish(7, env.model.epoch);
   endtask
 
   // TOT pulses longer than idle_cycles: a channel with a pulse open never gates
   task automatic test_tot_open();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
-    write_reg(TOT_MAX, 32'd400);
-    configure(ALL_CHANNELS, 2, 1'b0);
+    env.write_reg(TOT_MAX, 32'd400);
+    env.configure(ALL_CHANNELS, 2, 1'b0);
     set_power(1'b1, 2);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       longint cycle = frame_start(1) + 50 + 7 * channel;
       for (int pulse = 0; pulse < 8; pulse++) begin
-        int width = 20 + 50 * pulse + 3 * channel;
-        real rise = line.time_for_code(channel, cycle, $urandom_range(260, 3));
-        void'(gen.pulse(channel, rise, rise + real'(width) * PERIOD_PS + 500.0));
+        int  width = 20 + 50 * pulse + 3 * channel;
+        real rise = env.line.time_for_code(channel, cycle, $urandom_range(260, 3));
+        void'(env.gen.pulse(channel, rise, rise + real'(width) * PERIOD_PS + 500.0));
         cycle += longint'(width + 80 + $urandom_range(40));
       end
       // Open across the end of frame 2, and one that overflows TOT_MAX
       begin
-        real rise = line.time_for_code(channel, frame_start(3) - 150, 60 + channel);
-        void'(gen.pulse(channel, rise, rise + 300.0 * PERIOD_PS));
-        rise = line.time_for_code(channel, frame_start(3) + 1000, 90);
-        void'(gen.pulse(channel, rise, rise + 600.0 * PERIOD_PS));
+        real rise = env.line.time_for_code(channel, frame_start(3) - 150, 60 + channel);
+        void'(env.gen.pulse(channel, rise, rise + 300.0 * PERIOD_PS));
+        rise = env.line.time_for_code(channel, frame_start(3) + 1000, 90);
+        void'(env.gen.pulse(channel, rise, rise + 600.0 * PERIOD_PS));
       end
     end
     watch(frame_start(4) + 500);
-    finish(4, model.epoch);
+    finish(4, env.model.epoch);
   endtask
 
   // Every channel of the group closed, then woken in one cycle
   task automatic test_group_wake();
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
     trailer_limit = 64;
-    configure(ALL_CHANNELS, 1, 1'b0);
+    env.configure(ALL_CHANNELS, 1, 1'b0);
     set_power(1'b1, 8);
     for (int wake = 0; wake < 12; wake++) begin
       longint cycle = frame_start(1) + 300 + 700 * wake;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         int code = (wake % 3 == 0) ? 150 : (wake % 3 == 1) ? 3 + channel : 40 * (channel % 8) + 3;
-        void'(gen.pulse_at_code(channel, cycle, code, 800.0 + 100.0 * wake));
+        void'(env.gen.pulse_at_code(channel, cycle, code, 800.0 + 100.0 * wake));
       end
       // One channel alone halfway to the next wake-up
-      void'(gen.pulse_at_code(wake % NUM_CHANNELS, cycle + 350, 77, 900.0));
+      void'(env.gen.pulse_at_code(wake % NUM_CHANNELS, cycle + 350, 77, 900.0));
     end
     // One group at the frame end, so the words fit the 64 cycles before the
     // trailer in the 64-channel build too
     boundary_hits(64'hFF, 3, 3);
     watch(frame_start(4) + 200);
-    finish(4, model.epoch);
+    finish(4, env.model.epoch);
   endtask
 
   // Disabled channels read gated whatever idle_gate says
   task automatic test_disabled();
     logic [63:0] enables[4];
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
     enables[0] = ALL_CHANNELS & 64'h0F0F_0F0F_0F0F_0F0F;
     enables[1] = ALL_CHANNELS & 64'h3333_3333_3333_3333;
     enables[2] = ALL_CHANNELS;
     enables[3] = ALL_CHANNELS & 64'h8000_0000_0000_0081;
-    configure(enables[0], 0, 1'b0);
+    env.configure(enables[0], 0, 1'b0);
     // Edges in the first snapshots under each new set of enables
     for (int frame = 2; frame <= 4; frame++) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        void'(gen.pulse_at_code(channel, frame_start(frame), 90 + 5 * (channel % 8), 700.0));
-        void'(gen.pulse_at_code(channel, frame_start(frame) + 2, 200, 700.0));
+        void'(env.gen.pulse_at_code(channel, frame_start(frame), 90 + 5 * (channel % 8), 700.0));
+        void'(env.gen.pulse_at_code(channel, frame_start(frame) + 2, 200, 700.0));
       end
     end
     bursts(ALL_CHANNELS, frame_start(1) + 20, frame_start(5) - 20, 6.0, 50, 400, 5000.0);
     for (int frame = 1; frame <= 4; frame++) begin
       watch(frame_start(frame) + 1500);
       set_power(frame % 2 == 1, 20);
-      if (frame < 4) configure(enables[frame], 0, 1'b0);
+      if (frame < 4) env.configure(enables[frame], 0, 1'b0);
     end
     watch(frame_start(5) + 200);
-    finish(5, model.epoch);
+    finish(5, env.model.epoch);
   endtask
 
   // Reset while channels are gated and pulses are in flight, then an APB
@@ -745,43 +551,43 @@ module tb_tdc_power #(
     logic [31:0] value;
     logic slverr;
     logic [63:0] gated;
-    int first_epoch = model.epoch;
-    board.expect_no_loss = 1'b1;
+    int first_epoch = env.model.epoch;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
-    configure(ALL_CHANNELS, 2, 1'b0);
+    env.configure(ALL_CHANNELS, 2, 1'b0);
     set_power(1'b1, 6);
     bursts(ALL_CHANNELS, frame_start(1) + 20, frame_start(3), 8.0, 40, 300, 30000.0);
     watch(frame_start(2) + 1000);
     gated = '0;
-    while (gated == '0 && count < frame_start(2) + 3000) read_gated(gated);
-    if (gated == '0) fail("no channel read gated before the reset");
+    while (gated == '0 && env.count < frame_start(2) + 3000) read_gated(gated);
+    if (gated == '0) env.fail("no channel read gated before the reset");
 
     // RESET IN MID-TRAFFIC
-    enter_reset();
-    repeat (7) @(negedge clk);
+    env.enter_reset();
+    repeat (7) @(negedge env.clk);
     fork
       begin
-        @(negedge clk);
+        @(negedge env.clk);
         leave_reset();
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          void'(gen.pulse_at_code(channel, channel % 2, 30 + 20 * (channel % 8), 1500.0));
+          void'(env.gen.pulse_at_code(channel, channel % 2, 30 + 20 * (channel % 8), 1500.0));
         end
       end
-      bfm.read(ID, value, slverr);
+      env.bfm.read(ID, value, slverr);
     join
     if (value !== 32'h5457_4443 || slverr !== 1'b0) begin
-      fail($sformatf("first read after reset: ID %08h PSLVERR %b", value, slverr));
+      env.fail($sformatf("first read after reset: ID %08h PSLVERR %b", value, slverr));
     end
-    sink_offset = longint'(sink.cycle) - count;
+    env.sink_offset = longint'(env.sink.cycle) - env.count;
 
     // TRAFFIC AGAIN
-    configure(ALL_CHANNELS, 0, 1'b0);
+    env.configure(ALL_CHANNELS, 0, 1'b0);
     set_power(1'b1, 6);
     bursts(ALL_CHANNELS, frame_start(1) + 20, frame_start(3) - 20, 8.0, 40, 300, 5000.0);
     watch(frame_start(3) + 200);
     // Hits of the first epoch may be cut by the reset
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == first_epoch) model.hits[i].may_lose = 1'b1;
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == first_epoch) env.model.hits[i].may_lose = 1'b1;
     end
     finish(3, first_epoch);
   endtask
@@ -790,35 +596,36 @@ module tb_tdc_power #(
   // trailer still follows its end within the specification's 64 cycles
   task automatic test_idle_groups();
     logic [63:0] busy = (NUM_CHANNELS > 8) ? 64'h0000_FF00_0000_00FF & ALL_CHANNELS : 64'h0F;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
     trailer_limit = 64;
-    configure(ALL_CHANNELS, 0, 1'b0);
+    env.configure(ALL_CHANNELS, 0, 1'b0);
     set_power(1'b1, 16);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (busy[channel]) begin
-        void'(gen.poisson(channel, frame_start(1) + 50, frame_start(4) - 50, 3.0, 1000.0, 9000.0));
+        void'(env.gen.poisson(channel, frame_start(1) + 50, frame_start(4) - 50, 3.0, 1000.0,
+                              9000.0));
       end
     end
     boundary_hits(busy, 2, 4);
     // A quiet group wakes for one pulse in frame 3
     if (NUM_CHANNELS > 16) begin
       for (int channel = 16; channel < 24; channel++) begin
-        void'(gen.pulse_at_code(channel, frame_start(3) + 2000, 100 + channel, 900.0));
+        void'(env.gen.pulse_at_code(channel, frame_start(3) + 2000, 100 + channel, 900.0));
       end
     end
     watch(frame_start(5) + 100);
-    finish(5, model.epoch);
+    finish(5, env.model.epoch);
   endtask
 
   // Reads whose first access cycle is given, for exact timing
   task automatic read_gated_at(longint first_access);
     logic [63:0] value;
-    if (count > first_access - 2) begin
-      fail($sformatf("read for cycle %0d scheduled too late, at %0d", first_access, count));
+    if (env.count > first_access - 2) begin
+      env.fail($sformatf("read for cycle %0d scheduled too late, at %0d", first_access, env.count));
       return;
     end
-    wait_count(first_access - 2);
+    env.wait_count(first_access - 2);
     read_gated(value);
   endtask
 
@@ -827,46 +634,45 @@ module tb_tdc_power #(
   task automatic test_gate_timing();
     int idle_values[6] = '{0, 1, 5, 6, 7, 23};
     longint cycle;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     need_gated_checks = 1'b1;
-    configure(ALL_CHANNELS, 1, 1'b0);
-    warm_up(ALL_CHANNELS, frame_start(1) + 20);
-    wait_count(frame_start(1) + 1100);
+    env.configure(ALL_CHANNELS, 1, 1'b0);
+    env.warm_up(ALL_CHANNELS, frame_start(1) + 20);
+    env.wait_count(frame_start(1) + 1100);
 
     // CLOSING POINT
     // One lone pulse per round, reads from three cycles before the closing
     // point to three after it, one phase a round
     foreach (idle_values[i]) begin
-      write_reg(PWR_CTRL, {8'd0, 16'(idle_values[i]), 7'd0, 1'b1});
-      wait_count(frame_start(count / FRAME + 1) + 20);
+      env.write_reg(PWR_CTRL, {8'd0, 16'(idle_values[i]), 7'd0, 1'b1});
+      env.wait_count(frame_start(env.count / FRAME + 1) + 20);
       for (int phase = -3; phase <= 3; phase++) begin
         int channel = (i * 7 + phase + 3) % NUM_CHANNELS;
         longint closing;
-        cycle = count + 10;
-        void'(gen.pulse_at_code(channel, cycle, 40 + 30 * (phase + 3), 700.0));
-        wait_count(cycle + 8);
-        closing = power.last_wake(channel) + 3 +
-            longint'(idle_values[i] > 6 ? idle_values[i] : 6);
+        cycle = env.count + 10;
+        void'(env.gen.pulse_at_code(channel, cycle, 40 + 30 * (phase + 3), 700.0));
+        env.wait_count(cycle + 8);
+        closing = power.last_wake(channel) + 3 + longint'(idle_values[i] > 6 ? idle_values[i] : 6);
         read_gated_at(closing + 1 + phase);
-        wait_count(closing + 40);
+        env.wait_count(closing + 40);
       end
     end
 
     // ACTIVITY AT THE CLOSING POINT
     // The announcing flag of a new edge lands from two cycles before the
     // first closed cycle to two after it, on every channel in turn
-    write_reg(PWR_CTRL, {8'd0, 16'd20, 7'd0, 1'b1});
-    wait_count(frame_start(count / FRAME + 1) + 20);
+    env.write_reg(PWR_CTRL, {8'd0, 16'd20, 7'd0, 1'b1});
+    env.wait_count(frame_start(env.count / FRAME + 1) + 20);
     for (int round = 0; round < 5 * NUM_CHANNELS; round++) begin
       int channel = round % NUM_CHANNELS;
       int shift = round / NUM_CHANNELS - 2;
       longint closing;
-      cycle = count + 10;
-      void'(gen.pulse_at_code(channel, cycle, 150, 600.0));
-      wait_count(cycle + 12);
+      cycle = env.count + 10;
+      void'(env.gen.pulse_at_code(channel, cycle, 150, 600.0));
+      env.wait_count(cycle + 12);
       closing = power.last_wake(channel) + 3 + 20;
-      void'(gen.pulse_at_code(channel, closing + shift - 2, (round * 53) % 300, 600.0));
-      wait_count(closing + 30);
+      void'(env.gen.pulse_at_code(channel, closing + shift - 2, (round * 53) % 300, 600.0));
+      env.wait_count(closing + 30);
     end
 
     // BOUNDARIES
@@ -879,15 +685,15 @@ module tb_tdc_power #(
       logic [63:0] enables = ALL_CHANNELS;
       if (step % 2 == 1) enables[NUM_CHANNELS-1] = 1'b0;
       else enables[NUM_CHANNELS-2] = 1'b0;
-      write_reg(PWR_CTRL, {8'd0, 16'(step % 3 == 0 ? 2 : 9), 7'd0, 1'(step % 2)});
-      configure(enables, 1, 1'b0);
-      boundary = frame_start(count / FRAME + 1);
+      env.write_reg(PWR_CTRL, {8'd0, 16'(step % 3 == 0 ? 2 : 9), 7'd0, 1'(step % 2)});
+      env.configure(enables, 1, 1'b0);
+      boundary = frame_start(env.count / FRAME + 1);
       for (int read = 0; read < 4; read++) begin
         read_gated_at(boundary + 1 + (step / 2) % 4 - 1 + 4 * read);
       end
-      wait_count(boundary + 100);
+      env.wait_count(boundary + 100);
     end
-    finish(count / FRAME + 1, model.epoch);
+    finish(env.count / FRAME + 1, env.model.epoch);
   endtask
 
   task automatic run_test(string name);
@@ -912,21 +718,9 @@ module tb_tdc_power #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "first_cycle";
-    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    bfm = new(apb);
-    sink = new(axis);
-    stream = new(sink);
-    line = new(NUM_CHANNELS, NUM_TAPS);
-    model = new(NUM_CHANNELS);
-    board = new(model, stream);
-    board.max_reports = 400;
-    gen = new(line);
-    power = new(NUM_CHANNELS, model);
-    if (!stream.crc_selftest()) fail("CRC self-test");
-    fork
-      sink.run();
-      stream.run();
-    join_none
+    env.build();
+    env.board.max_reports = 400;
+    power = new(NUM_CHANNELS, env.model);
     reset_block(5);
     run_test(test_name);
   end

@@ -4,5 +4,9 @@ dv/models/fakeram7_128x64.sv
 dv/models/fakeregfile_128x64.sv
 dv/env/tw_apb_if.sv
 dv/env/tw_axis_if.sv
+dv/env/tw_tdc_harness.sv
 dv/env/tw_env_pkg.sv
+dv/env/tw_model_pkg.sv
+dv/env/tw_top_pkg.sv
+dv/env/tw_tdc_env.sv
 dv/tb/tdc_regs/tb_tdc_regs.sv

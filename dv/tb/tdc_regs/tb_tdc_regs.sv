@@ -16,80 +16,34 @@ module tb_tdc_regs;
   localparam int EDGE_TRAIL = 1;
   localparam int EDGE_TOT = 2;
 
-  // CLOCK AND PORTS
-  logic clk = 1'b0;
-  always #1 clk = ~clk;
-
-  logic rst_n = 1'b0;
-  logic test_mode = 1'b0;
-  logic trigger = 1'b0;
-  logic [NUM_CHANNELS*NUM_TAPS-1:0] snapshot = '0;
-  logic [NUM_CHANNELS-1:0] activity = '0;
-  logic [NUM_CHANNELS-1:0] tdl_enable;
-  logic half_res;
-  logic irq;
-
-  tw_apb_if apb (.clk(clk));
-  tw_axis_if axis (.clk(clk));
-
-  tw_tdc #(
+  // BLOCK UNDER TEST
+  // The snapshots come from the patterns below, not from the line model
+  tw_tdc_env #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_TAPS(NUM_TAPS)
-  ) dut (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_test_mode(test_mode),
-      .i_psel(apb.psel),
-      .i_penable(apb.penable),
-      .i_pwrite(apb.pwrite),
-      .i_paddr(apb.paddr),
-      .i_pwdata(apb.pwdata),
-      .i_pstrb(apb.pstrb),
-      .i_pprot(apb.pprot),
-      .o_prdata(apb.prdata),
-      .o_pready(apb.pready),
-      .o_pslverr(apb.pslverr),
-      .i_tdl_snapshot(snapshot),
-      .i_tdl_activity(activity),
-      .o_tdl_enable(tdl_enable),
-      .o_tdl_half_res(half_res),
-      .i_trigger(trigger),
-      .o_axis_tdata(axis.tdata),
-      .o_axis_tvalid(axis.tvalid),
-      .o_axis_tlast(axis.tlast),
-      .i_axis_tready(axis.tready),
-      .o_irq(irq)
-  );
+  ) env ();
 
   // TEST STATUS
   string test_name;
   int errors;
   int checks;
-  longint watchdog_cycles = 200_000;
 
   // TIME BASE
-  // tick counts every rising edge, count follows the block's coarse count.
+  // tick counts every rising edge, the environment's count follows the
+  // block's coarse count.
   longint tick;
-  longint count;
   logic rst_sampled = 1'b0;  // i_rst_n at the last rising edge
   int reset_edges;
 
-  always @(posedge clk) begin
+  always @(posedge env.clk) begin
     tick <= tick + 1;
-    count <= rst_n ? count + 1 : 0;
-    rst_sampled <= rst_n;
-    if (!rst_n) reset_edges <= reset_edges + 1;
-    if (tick > watchdog_cycles) $fatal(1, "watchdog: %0d cycles in test %s", tick, test_name);
+    rst_sampled <= env.rst_n;
+    if (!env.rst_n) reset_edges <= reset_edges + 1;
   end
-
-  // ENVIRONMENT
-  tw_apb_bfm bfm;
-  tw_axis_sink sink;
-  tw_stream_checker stream;
 
   function automatic void fail(string text);
     errors++;
-    $error("%s (count %0d)", text, count);
+    $error("%s (count %0d)", text, env.count);
   endfunction
 
   function automatic void check_equal(string what, logic [63:0] observed, logic [63:0] expected);
@@ -102,9 +56,12 @@ module tb_tdc_regs;
     return frame * FRAME_CYCLES;
   endfunction
 
+  // Waits for exactly the target count, which must still lie ahead
   task automatic wait_count(longint target);
-    if (count > target) $fatal(1, "test sequence late: count %0d beyond %0d", count, target);
-    while (count != target) @(negedge clk);
+    if (env.count > target) begin
+      $fatal(1, "test sequence late: count %0d beyond %0d", env.count, target);
+    end
+    while (env.count != target) @(negedge env.clk);
   endtask
 
   // DELAY-LINE PATTERNS
@@ -129,7 +86,7 @@ module tb_tdc_regs;
     end
   end
 
-  always @(negedge clk) begin
+  always @(negedge env.clk) begin
     logic [NUM_TAPS-1:0] next;
     line_edge_t line_edge;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -141,21 +98,21 @@ module tb_tdc_regs;
         for (int tap = 0; tap < line_edge.code; tap++) next[tap] = line_edge.level;
         line_level[channel] = line_edge.level;
       end
-      activity[channel] = (next[0] != snap_early[channel][0]) || (next != {NUM_TAPS{next[0]}});
+      env.tdl_activity[channel] = (next[0] != snap_early[channel][0]) || (next != {NUM_TAPS{next[0]}});
       snap_late[channel] = snap_early[channel];
       snap_early[channel] = next;
-      snapshot[channel*NUM_TAPS+:NUM_TAPS] = snap_late[channel];
+      env.tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = snap_late[channel];
     end
   end
 
   // Schedules an edge in a cycle of the current count; call at a falling edge
   function automatic void add_edge(int channel, longint cycle, int code, bit level);
     line_edge_t line_edge;
-    line_edge.tick  = tick - count + cycle;
+    line_edge.tick  = tick - env.count + cycle;
     line_edge.code  = code;
     line_edge.level = level;
     if (line_edge.tick <= tick)
-      $fatal(1, "edge for cycle %0d scheduled at count %0d", cycle, count);
+      $fatal(1, "edge for cycle %0d scheduled at count %0d", cycle, env.count);
     if (code < 1 || code >= NUM_TAPS || code % 16 == 0 || code + LINE_SPAN < NUM_TAPS) begin
       $fatal(1, "edge code %0d outside the clean pattern set", code);
     end
@@ -207,7 +164,7 @@ module tb_tdc_regs;
   function automatic void expect_hit(int channel, int edge_type, longint cycle, int fine,
                                      int width);
     expected_hit_t hit;
-    hit.epoch = stream.epoch;
+    hit.epoch = env.stream.epoch;
     hit.frame = cycle / FRAME_CYCLES;
     hit.word  = hit_word(channel, edge_type, cycle, fine, width);
     hit.found = 1'b0;
@@ -230,7 +187,7 @@ module tb_tdc_regs;
     error_cycle_t error_cycle;
     add_edge(channel, cycle, 205, 1'b1);
     add_edge(channel, cycle, 198, 1'b0);
-    error_cycle.epoch   = stream.epoch;
+    error_cycle.epoch   = env.stream.epoch;
     error_cycle.channel = channel;
     error_cycle.cycle   = cycle;
     error_cycles.push_back(error_cycle);
@@ -256,28 +213,28 @@ module tb_tdc_regs;
     bit matched;
     longint previous_cycle[string];
 
-    stream.poll();
-    foreach (stream.frames[f]) begin
-      if (stream.frames[f].epoch != stream.epoch || stream.frames[f].is_event) continue;
-      received_last = longint'(stream.frames[f].number);
+    env.stream.poll();
+    foreach (env.stream.frames[f]) begin
+      if (env.stream.frames[f].epoch != env.stream.epoch || env.stream.frames[f].is_event) continue;
+      received_last = longint'(env.stream.frames[f].number);
       previous_cycle.delete();
-      foreach (stream.frames[f].hits[h]) begin
+      foreach (env.stream.frames[f].hits[h]) begin
         string key;
-        word = stream.frames[f].hits[h];
+        word = env.stream.frames[f].hits[h];
         matched = 1'b0;
         foreach (expected_hits[i]) begin
-          if (!expected_hits[i].found && expected_hits[i].epoch == stream.epoch &&
-              expected_hits[i].frame == longint'(stream.frames[f].number) && expected_hits[i].word == word) begin
+          if (!expected_hits[i].found && expected_hits[i].epoch == env.stream.epoch &&
+              expected_hits[i].frame == longint'(env.stream.frames[f].number) && expected_hits[i].word == word) begin
             expected_hits[i].found = 1'b1;
             matched = 1'b1;
             break;
           end
         end
         if (!matched)
-          matched = error_cycle_hit(stream.epoch, longint'(stream.frames[f].number), word);
+          matched = error_cycle_hit(env.stream.epoch, longint'(env.stream.frames[f].number), word);
         checks++;
         if (!matched) begin
-          fail($sformatf("unexpected hit %016h in frame %0d", word, stream.frames[f].number));
+          fail($sformatf("unexpected hit %016h in frame %0d", word, env.stream.frames[f].number));
         end
 
         // Time order per channel and edge type
@@ -286,7 +243,7 @@ module tb_tdc_regs;
           fail($sformatf(
                "hit %016h of frame %0d leaves after a later hit of its channel",
                word,
-               stream.frames[f].number
+               env.stream.frames[f].number
                ));
         end
         previous_cycle[key] = longint'(word[47:36]);
@@ -297,7 +254,8 @@ module tb_tdc_regs;
       fail($sformatf("frames up to %0d received, %0d due", received_last, last_frame));
     end
     foreach (expected_hits[i]) begin
-      if (expected_hits[i].epoch != stream.epoch || expected_hits[i].frame > last_frame) continue;
+      if (expected_hits[i].epoch != env.stream.epoch || expected_hits[i].frame > last_frame)
+        continue;
       checks++;
       if (!expected_hits[i].found) missing++;
     end
@@ -306,15 +264,15 @@ module tb_tdc_regs;
 
   function automatic int lost_in_epoch();
     int lost = 0;
-    foreach (stream.frames[f]) begin
-      if (stream.frames[f].epoch == stream.epoch) lost += stream.frames[f].lost_count;
+    foreach (env.stream.frames[f]) begin
+      if (env.stream.frames[f].epoch == env.stream.epoch) lost += env.stream.frames[f].lost_count;
     end
     return lost;
   endfunction
 
   function automatic void report_missing();
     foreach (expected_hits[i]) begin
-      if (expected_hits[i].epoch == stream.epoch && !expected_hits[i].found) begin
+      if (expected_hits[i].epoch == env.stream.epoch && !expected_hits[i].found) begin
         $display("  missing hit %016h of frame %0d", expected_hits[i].word, expected_hits[i].frame);
       end
     end
@@ -432,26 +390,28 @@ module tb_tdc_regs;
   int accesses_timed;
 
   // APB wait states and nothing accepted in reset
-  always @(posedge clk) begin
+  always @(posedge env.clk) begin
     if (reset_edges > 0) begin
-      if (!rst_n) begin
+      if (!env.rst_n) begin
         checks++;
-        if (apb.pready !== 1'b0) fail($sformatf("o_pready is %b while reset is held", apb.pready));
-        if (axis.tvalid !== 1'b0)
-          fail($sformatf("o_axis_tvalid is %b while reset is held", axis.tvalid));
+        if (env.apb.pready !== 1'b0)
+          fail($sformatf("o_pready is %b while reset is held", env.apb.pready));
+        if (env.axis.tvalid !== 1'b0)
+          fail($sformatf("o_axis_tvalid is %b while reset is held", env.axis.tvalid));
         access_cycles = 0;
-      end else if (apb.psel === 1'b1 && apb.penable === 1'b1) begin
-        if (apb.pready === 1'b1) begin
+      end else if (env.apb.psel === 1'b1 && env.apb.penable === 1'b1) begin
+        if (env.apb.pready === 1'b1) begin
           accesses_timed++;
-          if (apb.pwrite && access_cycles != 0) begin
-            fail($sformatf("write to 0x%03h took %0d wait states", apb.paddr, access_cycles));
+          if (env.apb.pwrite && access_cycles != 0) begin
+            fail($sformatf("write to 0x%03h took %0d wait states", env.apb.paddr, access_cycles));
           end
-          if (!apb.pwrite && access_cycles != 1) begin
-            fail($sformatf("read of 0x%03h took %0d wait states", apb.paddr, access_cycles));
+          if (!env.apb.pwrite && access_cycles != 1) begin
+            fail($sformatf("read of 0x%03h took %0d wait states", env.apb.paddr, access_cycles));
           end
           access_cycles = 0;
         end else begin
-          if (apb.pready !== 1'b0) fail($sformatf("o_pready is %b in an access", apb.pready));
+          if (env.apb.pready !== 1'b0)
+            fail($sformatf("o_pready is %b in an access", env.apb.pready));
           access_cycles++;
         end
       end else begin
@@ -461,23 +421,23 @@ module tb_tdc_regs;
   end
 
   // Line enables and resolution follow the active configuration
-  always @(negedge clk) begin
+  always @(negedge env.clk) begin
     if (reset_edges > 0) begin
       if (!rst_sampled) begin
         model_reset();
-        if (irq !== 1'b0) fail($sformatf("o_irq is %b in reset", irq));
-      end else if (applies.size() > 0 && applies[0].boundary == count) begin
+        if (env.irq !== 1'b0) fail($sformatf("o_irq is %b in reset", env.irq));
+      end else if (applies.size() > 0 && applies[0].boundary == env.count) begin
         active_enable = applies[0].enable;
         active_half   = applies[0].half;
         void'(applies.pop_front());
       end
       checks++;
-      if (tdl_enable !== active_enable[NUM_CHANNELS-1:0]) begin
+      if (env.tdl_enable !== active_enable[NUM_CHANNELS-1:0]) begin
         fail($sformatf(
-             "o_tdl_enable %b, active CH_EN %b", tdl_enable, active_enable[NUM_CHANNELS-1:0]));
+             "o_tdl_enable %b, active CH_EN %b", env.tdl_enable, active_enable[NUM_CHANNELS-1:0]));
       end
-      if (half_res !== active_half)
-        fail($sformatf("o_tdl_half_res %b, active res %b", half_res, active_half));
+      if (env.tdl_half_res !== active_half)
+        fail($sformatf("o_tdl_half_res %b, active res %b", env.tdl_half_res, active_half));
     end
   end
 
@@ -487,8 +447,8 @@ module tb_tdc_regs;
   task automatic reg_write(logic [11:0] addr, logic [31:0] data, bit expect_error = 1'b0,
                            logic [3:0] strb = 4'hF);
     logic slverr;
-    bfm.write(addr, data, slverr, strb);
-    last_done = count;
+    env.bfm.write(addr, data, slverr, strb);
+    last_done = env.count;
     checks++;
     if (slverr !== expect_error) begin
       fail($sformatf(
@@ -500,8 +460,8 @@ module tb_tdc_regs;
   task automatic reg_read(logic [11:0] addr, output logic [31:0] data,
                           input bit expect_error = 1'b0);
     logic slverr;
-    bfm.read(addr, data, slverr);
-    last_done = count;
+    env.bfm.read(addr, data, slverr);
+    last_done = env.count;
     checks++;
     if (slverr !== expect_error) begin
       fail($sformatf("read of 0x%03h: pslverr %b, expected %b", addr, slverr, expect_error));
@@ -537,41 +497,41 @@ module tb_tdc_regs;
 
   // One access driven by hand, for pprot and for accesses cut by reset
   task automatic raw_setup(logic [11:0] addr, bit is_write, logic [31:0] data, logic [2:0] prot);
-    apb.psel = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite = is_write;
-    apb.paddr = addr;
-    apb.pwdata = data;
-    apb.pstrb = is_write ? 4'hF : 4'h0;
-    apb.pprot = prot;
+    env.apb.psel = 1'b1;
+    env.apb.penable = 1'b0;
+    env.apb.pwrite = is_write;
+    env.apb.paddr = addr;
+    env.apb.pwdata = data;
+    env.apb.pstrb = is_write ? 4'hF : 4'h0;
+    env.apb.pprot = prot;
   endtask
 
   task automatic raw_idle();
-    apb.psel = 1'b0;
-    apb.penable = 1'b0;
-    apb.pwrite = 1'b0;
-    apb.pstrb = 4'h0;
-    apb.pprot = 3'b000;
+    env.apb.psel = 1'b0;
+    env.apb.penable = 1'b0;
+    env.apb.pwrite = 1'b0;
+    env.apb.pstrb = 4'h0;
+    env.apb.pprot = 3'b000;
   endtask
 
   // RESET
   task automatic start_reset();
-    stream.poll();
-    sink.active = 1'b0;
-    rst_n = 1'b0;
+    env.stream.poll();
+    env.sink.active = 1'b0;
+    env.rst_n = 1'b0;
   endtask
 
   task automatic end_reset();
-    rst_n = 1'b1;
-    sink.reset();
-    sink.active = 1'b1;
-    stream.reset();
+    env.rst_n = 1'b1;
+    env.sink.reset();
+    env.sink.active = 1'b1;
+    env.stream.reset();
   endtask
 
   // Holds reset for the given number of rising edges, from a falling edge
   task automatic reset_block(int cycles);
     start_reset();
-    repeat (cycles) @(negedge clk);
+    repeat (cycles) @(negedge env.clk);
     end_reset();
   endtask
 
@@ -597,7 +557,7 @@ module tb_tdc_regs;
   task automatic check_cal_stat_after_reset();
     logic [31:0] data;
     longint issued;
-    issued = count;
+    issued = env.count;
     reg_read(ADDR_CAL_STAT, data);
     checks++;
     if (issued + 4 < NUM_TAPS) begin
@@ -633,7 +593,7 @@ module tb_tdc_regs;
         if (channel < NUM_CHANNELS) check_reg(ADDR_STAT_LOST + 12'(4 * channel), 32'h0);
         else reg_read(ADDR_STAT_LOST + 12'(4 * channel), data, 1'b1);
       end
-      check_equal("o_irq", irq, 0);
+      check_equal("o_irq", env.irq, 0);
       if (pass == 1) break;
 
       // Move every register away from its reset value, then reset mid-frame
@@ -656,7 +616,7 @@ module tb_tdc_regs;
       reg_write(ADDR_APPLY, 32'h1);
       wait_count(frame_start(1) + 300);
       reset_block(5);
-      @(negedge clk);
+      @(negedge env.clk);
     end
 
     // The applied enables must not come back after the reset
@@ -696,17 +656,17 @@ module tb_tdc_regs;
     // i_pprot is ignored
     for (int prot = 1; prot < 8; prot++) begin
       logic [31:0] value = 32'($urandom_range(32'h1FFF));
-      @(negedge clk);
+      @(negedge env.clk);
       raw_setup(ADDR_TRIG_LAT, 1'b1, value, 3'(prot));
-      @(negedge clk);
-      apb.penable = 1'b1;
-      @(posedge clk);
+      @(negedge env.clk);
+      env.apb.penable = 1'b1;
+      @(posedge env.clk);
       checks++;
-      if (apb.pready !== 1'b1 || apb.pslverr !== 1'b0)
+      if (env.apb.pready !== 1'b1 || env.apb.pslverr !== 1'b0)
         fail($sformatf("write with pprot %0d refused", prot));
-      @(negedge clk);
+      @(negedge env.clk);
       raw_idle();
-      note_write(ADDR_TRIG_LAT, value, 4'hF, count);
+      note_write(ADDR_TRIG_LAT, value, 4'hF, env.count);
       check_mirror(ADDR_TRIG_LAT);
     end
 
@@ -899,7 +859,7 @@ module tb_tdc_regs;
       for (int f = 0; f < (pass == 0 ? 4 : 2); f++) begin
         foreach (offsets[i]) begin
           wait_count(frame_start(f) + offsets[i]);
-          issued_count = count;
+          issued_count = env.count;
           reg_read(ADDR_FRAME_LO, low);
           frame = issued_count / FRAME_CYCLES;
           checks++;
@@ -914,25 +874,26 @@ module tb_tdc_regs;
       end
 
       // The stream and the register agree on the frame number
-      stream.poll();
-      check_equal("frames sent before the register read", stream.frames.size() > 0, 1);
-      if (stream.frames.size() > 0) begin
-        check_equal("last frame sent", stream.frames[$].number, low - 1);
-        check_equal("last frame sent after the reset", stream.frames[$].epoch, stream.epoch);
+      env.stream.poll();
+      check_equal("frames sent before the register read", env.stream.frames.size() > 0, 1);
+      if (env.stream.frames.size() > 0) begin
+        check_equal("last frame sent", env.stream.frames[$].number, low - 1);
+        check_equal("last frame sent after the reset", env.stream.frames[$].epoch,
+                    env.stream.epoch);
       end
       if (pass == 1) break;
 
       wait_count(frame_start(4) + 700);
       reset_block(3);
-      @(negedge clk);
+      @(negedge env.clk);
     end
   endtask
 
   // HIT_LOST, ENC_ERR, STAT_LOST, IRQ_STATUS, IRQ_ENABLE and o_irq
   task automatic check_irq_follows(bit expected_level);
     // o_irq is registered: the level is due one cycle after the register write
-    @(negedge clk);
-    check_equal("o_irq after the interrupt register write", irq, expected_level);
+    @(negedge env.clk);
+    check_equal("o_irq after the interrupt register write", env.irq, expected_level);
   endtask
 
   task automatic test_counters();
@@ -959,7 +920,7 @@ module tb_tdc_regs;
     wait_count(frame_start(1) + 500);
     check_reg(ADDR_ENC_ERR, 32'd3);
     check_reg(ADDR_IRQ_STATUS, 32'h4);
-    check_equal("o_irq with nothing enabled", irq, 0);
+    check_equal("o_irq with nothing enabled", env.irq, 0);
 
     // Interrupt enable and write-one-to-clear
     reg_write(ADDR_IRQ_ENABLE, 32'h0000_0004);
@@ -968,7 +929,7 @@ module tb_tdc_regs;
     check_reg(ADDR_IRQ_STATUS, 32'h4);
     reg_write(ADDR_IRQ_STATUS, 32'h0000_000B);
     check_reg(ADDR_IRQ_STATUS, 32'h4);
-    check_equal("o_irq", irq, 1);
+    check_equal("o_irq", env.irq, 1);
     reg_write(ADDR_IRQ_ENABLE, 32'h0000_000B);
     check_irq_follows(1'b0);
     reg_write(ADDR_IRQ_ENABLE, 32'h0000_0004);
@@ -995,7 +956,7 @@ module tb_tdc_regs;
     wait_count(frame_start(2) + 700);
     check_reg(ADDR_ENC_ERR, 32'd1);
     check_reg(ADDR_IRQ_STATUS, 32'h4);
-    check_equal("o_irq on a new encoder error", irq, 1);
+    check_equal("o_irq on a new encoder error", env.irq, 1);
     reg_write(ADDR_IRQ_STATUS, 32'h0000_0004);
     check_irq_follows(1'b0);
 
@@ -1011,7 +972,7 @@ module tb_tdc_regs;
     end
     wait_count(burst_start + 200);
     check_reg(ADDR_IRQ_STATUS, 32'h1);
-    check_equal("o_irq on lost hits", irq, 1);
+    check_equal("o_irq on lost hits", env.irq, 1);
 
     wait_frame_out(3);
     missing = score_hits(3);
@@ -1055,35 +1016,35 @@ module tb_tdc_regs;
 
     // Stall the stream so that words wait at the output
     wait_count(frame_start(1) - 30);
-    sink.stall(100_000);
+    env.sink.stall(100_000);
     wait_count(frame_start(1) + 900);
     reg_write(ADDR_CH_EN_LO, 32'h0000_00FF);
     reg_write(ADDR_APPLY, 32'h1);
-    check_equal("tvalid pending before reset", axis.tvalid, 1);
+    check_equal("tvalid pending before reset", env.axis.tvalid, 1);
 
     // Reset in the wait state of a read
-    @(negedge clk);
+    @(negedge env.clk);
     raw_setup(ADDR_ID, 1'b0, 32'h0, 3'b000);
-    @(negedge clk);
-    apb.penable = 1'b1;
-    @(negedge clk);
+    @(negedge env.clk);
+    env.apb.penable = 1'b1;
+    @(negedge env.clk);
     start_reset();
-    repeat (10) @(negedge clk);
+    repeat (10) @(negedge env.clk);
 
     // First access in the first cycle after reset
     raw_idle();
     fork
       begin
-        @(negedge clk);
+        @(negedge env.clk);
         end_reset();
       end
-      bfm.write(ADDR_TOT_MAX, 32'd77, slverr);
+      env.bfm.write(ADDR_TOT_MAX, 32'd77, slverr);
     join
-    last_done = count;
+    last_done = env.count;
     check_equal("first write after reset completion cycle", last_done, 2);
     check_equal("first write after reset pslverr", slverr, 0);
     note_write(ADDR_TOT_MAX, 32'd77, 4'hF, last_done);
-    sink.stall(0);
+    env.sink.stall(0);
     check_all_rw();
     check_reg(ADDR_APPLY, 32'h0);
     check_reg(ADDR_ENC_ERR, 32'h0);
@@ -1111,39 +1072,39 @@ module tb_tdc_regs;
       add_fall(2, frame_start(3) + 105 + 10 * i, 125, 0);
     end
     wait_count(frame_start(3) + 50);
-    sink.ready_percent = 40;
+    env.sink.ready_percent = 40;
     wait_count(frame_start(4) + 5);
-    sink.stall(100);
+    env.sink.stall(100);
     wait_count(frame_start(4) + 60);
     raw_setup(ADDR_MODE, 1'b1, 32'h0000_0101, 3'b000);
     start_reset();
     fork
       begin
-        @(negedge clk);
+        @(negedge env.clk);
         end_reset();
       end
-      bfm.read(ADDR_TOT_MAX, data, slverr);
+      env.bfm.read(ADDR_TOT_MAX, data, slverr);
     join
-    last_done = count;
+    last_done = env.count;
     check_equal("first read after reset completion cycle", last_done, 3);
     check_equal("first read after reset pslverr", slverr, 0);
     check_equal("first read after reset data", data, 255);
-    sink.stall(0);
+    env.sink.stall(0);
     check_all_rw();
     wait_count(frame_start(2) + 100);
     missing = score_hits(1);
     check_equal("lost after the second reset", lost_in_epoch(), 0);
 
     // Reset in the access phase of a write
-    @(negedge clk);
+    @(negedge env.clk);
     raw_setup(ADDR_CH_EN_LO, 1'b1, 32'h0000_00FF, 3'b000);
-    @(negedge clk);
-    apb.penable = 1'b1;
+    @(negedge env.clk);
+    env.apb.penable = 1'b1;
     start_reset();
-    repeat (2) @(negedge clk);
+    repeat (2) @(negedge env.clk);
     raw_idle();
     end_reset();
-    @(negedge clk);
+    @(negedge env.clk);
     check_all_rw();
     wait_count(frame_start(1) + 100);
     check_equal("frames after the third reset", score_hits(0), 0);
@@ -1157,23 +1118,23 @@ module tb_tdc_regs;
     int from_frame;
 
     // Cycle numbers of the sink against the count
-    @(negedge clk);
-    offset = count - longint'(sink.cycle);
+    @(negedge env.clk);
+    offset = env.count - longint'(env.sink.cycle);
 
     // Ready all the time, then at random, then a stall over three frames
     wait_count(frame_start(3) + 200);
-    sink.ready_percent = 30;
+    env.sink.ready_percent = 30;
     wait_count(frame_start(6) + 200);
-    sink.ready_percent = 100;
-    sink.stall(3 * FRAME_CYCLES + 500);
+    env.sink.ready_percent = 100;
+    env.sink.stall(3 * FRAME_CYCLES + 500);
     wait_count(frame_start(10) + 1000);
-    sink.ready_percent = 70;
+    env.sink.ready_percent = 70;
     wait_count(frame_start(12) + 200);
-    stream.poll();
+    env.stream.poll();
 
-    check_equal("frames received", stream.frames.size() >= 12, 1);
-    foreach (stream.frames[f]) begin
-      tw_frame frame = stream.frames[f];
+    check_equal("frames received", env.stream.frames.size() >= 12, 1);
+    foreach (env.stream.frames[f]) begin
+      tw_frame frame = env.stream.frames[f];
       check_equal("frame number", frame.number, f);
       check_equal("frame type", frame.is_event, 0);
       check_equal("hit count", frame.hit_count, 0);
@@ -1196,11 +1157,10 @@ module tb_tdc_regs;
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reset_values";
-    bfm = new(apb);
-    sink = new(axis);
-    stream = new(sink);
-    sink.active = 1'b0;
-    if (!stream.crc_selftest()) $fatal(1, "stream stream CRC self-test failed");
+    env.max_cycles = 200_000;
+    env.drive_line = 1'b0;
+    env.build();
+    env.sink.active = 1'b0;
     begin
       logic [63:0] words[$];
       // "12345678" as one word, bytes LSB first
@@ -1208,20 +1168,16 @@ module tb_tdc_regs;
       if (crc32_words(words) != 32'h9AE0_DAAF) $fatal(1, "testbench CRC self-test failed");
     end
     model_reset();
-    fork
-      sink.run();
-      stream.run();
-    join_none
 
     // Power-up reset, with a read held on the bus that must not complete
-    rst_n = 1'b0;
+    env.rst_n = 1'b0;
     raw_setup(ADDR_ID, 1'b0, 32'h0, 3'b000);
-    repeat (2) @(negedge clk);
-    apb.penable = 1'b1;
-    repeat (6) @(negedge clk);
+    repeat (2) @(negedge env.clk);
+    env.apb.penable = 1'b1;
+    repeat (6) @(negedge env.clk);
     raw_idle();
     end_reset();
-    @(negedge clk);
+    @(negedge env.clk);
 
     case (test_name)
       "reset_values": test_reset_values();
@@ -1236,16 +1192,16 @@ module tb_tdc_regs;
     endcase
 
     // Every frame so far must be well formed
-    repeat (4) @(negedge clk);
-    stream.poll();
-    checks += stream.words_seen;
-    if (stream.words_seen == 0) fail("no stream word seen");
-    if (errors + sink.errors + stream.errors > 0 || checks == 0) begin
+    repeat (4) @(negedge env.clk);
+    env.stream.poll();
+    checks += env.stream.words_seen;
+    if (env.stream.words_seen == 0) fail("no stream word seen");
+    if (errors + env.errors + env.sink.errors + env.stream.errors > 0 || checks == 0) begin
       $fatal(1, "TB FAIL %s: %0d errors, %0d stream errors, %0d checks", test_name, errors,
-             sink.errors + stream.errors, checks);
+             env.errors + env.sink.errors + env.stream.errors, checks);
     end
     $display("TB PASS %s: %0d checks, %0d frames, %0d APB accesses timed", test_name, checks,
-             stream.frames.size(), accesses_timed);
+             env.stream.frames.size(), accesses_timed);
     $finish;
   end
 

@@ -1,0 +1,59 @@
+// Register offsets, field values and time constants of the top-level testbenches.
+package tw_top_pkg;
+
+  localparam longint FRAME = 4096;  // cycles
+  localparam real PERIOD_PS = 1739.0;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] PARAMS = 12'h004;
+  localparam logic [11:0] CH_EN_LO = 12'h010;
+  localparam logic [11:0] CH_EN_HI = 12'h014;
+  localparam logic [11:0] MODE = 12'h018;
+  localparam logic [11:0] TOT_MAX = 12'h01C;
+  localparam logic [11:0] TDL_SPAN = 12'h020;
+  localparam logic [11:0] APPLY = 12'h024;
+  localparam logic [11:0] TRIG_LAT = 12'h030;
+  localparam logic [11:0] TRIG_WIN = 12'h034;
+  localparam logic [11:0] CAL_CTRL = 12'h038;
+  localparam logic [11:0] CAL_TIMEOUT = 12'h03C;
+  localparam logic [11:0] PWR_CTRL = 12'h040;
+  localparam logic [11:0] FRAME_LO = 12'h050;
+  localparam logic [11:0] FRAME_HI = 12'h054;
+  localparam logic [11:0] CAL_STAT = 12'h058;
+  localparam logic [11:0] GATED_LO = 12'h05C;
+  localparam logic [11:0] GATED_HI = 12'h060;
+  localparam logic [11:0] ENC_ERR = 12'h064;
+  localparam logic [11:0] TRIG_COUNT = 12'h068;
+  localparam logic [11:0] TRIG_LOST = 12'h06C;
+  localparam logic [11:0] IRQ_STATUS = 12'h070;
+  localparam logic [11:0] IRQ_ENABLE = 12'h074;
+  localparam logic [11:0] STAT_LOST = 12'h100;  // one word a channel
+
+  localparam logic [31:0] ID_VALUE = 32'h5457_4443;
+
+  // FIELD VALUES
+  localparam int EDGES_LEAD = 0;
+  localparam int EDGES_LEAD_TRAIL = 1;
+  localparam int EDGES_TOT = 2;
+  localparam int CAL_CONTINUOUS = 0;
+  localparam int CAL_FROZEN = 1;
+  localparam int CAL_BYPASS = 2;
+
+  function automatic logic [31:0] mode_value(bit triggered, int edge_mode, bit half);
+    return {23'd0, half, 2'd0, 2'(edge_mode), 3'd0, triggered};
+  endfunction
+
+  function automatic logic [31:0] cal_ctrl_value(int cal_mode, int hits_log2);
+    return {19'd0, 5'(hits_log2), 6'd0, 2'(cal_mode)};
+  endfunction
+
+  function automatic logic [31:0] pwr_ctrl_value(bit idle_gate, int idle_cycles);
+    return {8'd0, 16'(idle_cycles), 7'd0, idle_gate};
+  endfunction
+
+  function automatic longint frame_start(longint frame);
+    return frame * FRAME;
+  endfunction
+
+endpackage
