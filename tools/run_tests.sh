@@ -29,7 +29,7 @@ run_one() {
   shift 4
   local log=$build/logs/$tb.$run.$sim.log rc
   local out=$build/logs/$tb.$run.$sim.out
-  rm -f "$out"
+  rm -f "$out" "$log.check"
   if [ "$sim" = poppy ]; then
     timeout 1500 poppy sim -Irtl -f dv/tb/"$tb"/files.f --top tb_"$tb" --seed "$seed" "$@" \
       +OUT_FILE="$out" >"$log" 2>&1
