@@ -353,16 +353,30 @@ module tb_tdc8;
     finish(8, env.model.epoch);
   endtask
 
+  // The line spans more taps than TDL_SPAN says, so P0 and S must follow
+  // the images. +LINE_SPAN sets the line's span and +TDL_SPAN writes the
+  // register; codes from TDL_SPAN to the span's end are sent before and after
+  // P0 is measured. With +TDL_SPAN, pulses also follow one another within
+  // three cycles, so that a LEAD-mode falling edge, which makes no record,
+  // comes just before the next rising edge.
   task automatic test_span_mismatch();
+    int line_span = 280;
+    int tdl_span = 268;
+    bit quick_pulses;
+    int gap;
     env.board.expect_no_loss = 1'b1;
+    void'($value$plusargs("LINE_SPAN=%d", line_span));
+    quick_pulses = $value$plusargs("TDL_SPAN=%d", tdl_span);
+    gap = line_span - tdl_span;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      env.line.set_line(channel, 280, 1'b1, 32'(100 + channel));
+      env.line.set_line(channel, line_span, 1'b1, 32'(100 + channel));
     end
-    configure(8'hFF, 0, 1'b0);
+    if (quick_pulses) env.write_reg(TDL_SPAN, 32'(tdl_span));
+    configure(8'hFF, EDGES_LEAD, 1'b0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int i = 0; i < 12; i++) begin
         void'(env.gen.pulse_at_code(
-            channel, frame_start(1) + 100 + 40 * i, 268 + i, 5.0 * PERIOD_PS
+            channel, frame_start(1) + 100 + 40 * i, tdl_span + i % gap, 5.0 * PERIOD_PS
         ));
         void'(env.gen.pulse_at_code(
             channel, frame_start(1) + 1000 + 40 * i, 20 * i + 10, 5.0 * PERIOD_PS
@@ -372,24 +386,109 @@ module tb_tdc8;
     env.warm_up(8'hFF, frame_start(1) + 2000);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int i = 0; i < 12; i++) begin
-        void'(env.gen.pulse_at_code(channel, frame_start(2) + 100 + 40 * i, 268 + i,
+        void'(env.gen.pulse_at_code(channel, frame_start(2) + 100 + 40 * i, tdl_span + i % gap,
                                     5.0 * PERIOD_PS));
       end
     end
+
+    // PULSE TRAINS
+    // One cycle high, two low, rising edges alternating between the gap
+    // above TDL_SPAN and codes near tap 0. The channels take turns, as the
+    // group serves one record a cycle.
+    if (quick_pulses) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        longint cycle = frame_start(2) + 700 + 160 * channel;
+        for (int i = 0; i < 40; i++) begin
+          int code = (i % 2 == 0) ? tdl_span + (i / 2) % gap : 3 + (i * 7) % 40;
+          void'(env.gen.pulse_at_code(channel, cycle, code, 1.3 * PERIOD_PS));
+          cycle += 3 + i % 2;
+        end
+      end
+    end
+
     env.wait_count(frame_start(2) + 1000);
-    configure(8'h00, 0, 1'b0);
+    configure(8'h00, EDGES_LEAD, 1'b0);
     env.wait_count(frame_start(3) + 1000);
-    configure(8'hFF, 0, 1'b0);
+    configure(8'hFF, EDGES_LEAD, 1'b0);
     env.gen.allow_late = 1'b1;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int i = 0; i < 12; i++) begin
-        void'(
-            env.gen.pulse_at_code(channel, frame_start(4) + 20 + 40 * i, 268 + i, 5.0 * PERIOD_PS));
+        void'(env.gen.pulse_at_code(channel, frame_start(4) + 20 + 40 * i, tdl_span + i % gap,
+                                    5.0 * PERIOD_PS));
       end
       void'(env.gen.pulse_at_code(channel, frame_start(4) + 1000, 0, 5.0 * PERIOD_PS));
-      void'(env.gen.pulse_at_code(channel, frame_start(4) + 1040, 279, 5.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(channel, frame_start(4) + 1040, line_span - 1, 5.0 * PERIOD_PS));
     end
     finish(5, env.model.epoch);
+  endtask
+
+  // FULL to HALF and back twice. Pulses rise and fall in the last and first
+  // cycles of every changing frame, some straddle the boundary, and random
+  // pulses fill the frames.
+  task automatic test_resolution_switch();
+    env.board.expect_no_loss = 1'b1;
+    trailer_limit = 64;
+    configure(8'hFF, EDGES_LEAD_TRAIL, 1'b0);
+    env.warm_up(8'hFF, frame_start(1) + 100);
+    for (longint frame = 2; frame <= 5; frame++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        longint boundary = frame_start(frame);
+        for (int side = -12; side <= 12; side += 8) begin
+          longint cycle = boundary + side + channel % 4;
+          void'(env.gen.pulse_at_code(channel, cycle, $urandom_range(300, 3), 1.5 * PERIOD_PS));
+        end
+        begin
+          real rise = env.line.time_for_code(channel, boundary - 1, 40 + 23 * channel);
+          real fall = env.line.time_for_code(channel, boundary + 1, 200 - 9 * channel);
+          void'(env.gen.pulse(channel, rise, fall));
+        end
+      end
+    end
+    sprinkle(8'hFF, frame_start(1) + 1200, frame_start(2) - 100, 6, 3000.0);
+    for (longint frame = 2; frame <= 5; frame++) begin
+      sprinkle(8'hFF, frame_start(frame) + 100, frame_start(frame + 1) - 100, 8, 3000.0);
+    end
+
+    env.wait_count(frame_start(1) + 2000);
+    configure(8'hFF, EDGES_LEAD_TRAIL, 1'b1);  // frame 2 HALF
+    env.wait_count(frame_start(2) + 2000);
+    configure(8'hFF, EDGES_LEAD_TRAIL, 1'b0);  // frame 3 FULL
+    env.wait_count(frame_start(3) + 2000);
+    configure(8'hFF, EDGES_LEAD, 1'b1);  // frame 4 HALF, LEAD
+    env.wait_count(frame_start(4) + 2000);
+    configure(8'hFF, EDGES_LEAD_TRAIL, 1'b0);  // frame 5 FULL
+    finish(6, env.model.epoch);
+  endtask
+
+  // Triggerless frames on a quiet line, so each frame's scan starts right
+  // after the next boundary, while every channel has hits in the boundary's
+  // first cycles and in the last cycles before it. Runs over 14 frames.
+  task automatic test_boundary_scan();
+    localparam longint LAST_FRAME = 14;
+    env.board.expect_no_loss = 1'b1;
+    trailer_limit = 64;
+    configure(8'hFF, EDGES_LEAD_TRAIL, 1'b0);
+    for (longint frame = 2; frame <= LAST_FRAME; frame++) begin
+      longint boundary = frame_start(frame);
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        void'(env.gen.pulse_at_code(
+            channel, boundary - 3 - channel % 3, 120 + 11 * channel, 900.0
+        ));
+        void'(env.gen.pulse_at_code(
+            channel, boundary + channel % 4, $urandom_range(300, 3), 1.4 * PERIOD_PS
+        ));
+        void'(env.gen.pulse_at_code(
+            channel, boundary + 6 + channel % 3, $urandom_range(300, 3), 1.2 * PERIOD_PS
+        ));
+        if (frame % 3 == 0) begin
+          void'(env.gen.pulse_at_code(channel, boundary + 12 + channel, $urandom_range(300, 3),
+                                      700.0));
+        end
+      end
+      // A frame now and then with a few hits in its middle as well
+      if (frame % 4 == 1) sprinkle(8'h0F, boundary + 1500, boundary + 2500, 2, 2000.0);
+    end
+    finish(LAST_FRAME + 1, env.model.epoch);
   endtask
 
   // Idle gating with sparse pulses while GATED_LO is polled. A first pulse
@@ -883,6 +982,8 @@ module tb_tdc8;
       "frame_edges": test_frame_edges();
       "mode_change": test_mode_change();
       "span_mismatch": test_span_mismatch();
+      "resolution_switch": test_resolution_switch();
+      "boundary_scan": test_boundary_scan();
       "gated_groups": test_gated_groups();
       "idle_gate": test_idle_gate();
       "backpressure": test_backpressure();

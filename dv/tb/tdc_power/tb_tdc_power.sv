@@ -23,6 +23,7 @@ module tb_tdc_power #(
   int gated_reads;
   int gated_failures;
   int compared_words;
+  bit half;  // +HALF=1: the comparison runs in half resolution, except compare_tot_half
 
   // Edges of a first pass, kept to replay them after a reset
   typedef struct {
@@ -293,7 +294,7 @@ module tb_tdc_power #(
   task automatic pass_actions(string variant, bit gated, longint last_frame);
     case (variant)
       "lead_trail": begin
-        env.configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, half);
         if (gated) set_power(1'b1, 4);
         watch(frame_start(last_frame) + 200);
       end
@@ -309,7 +310,7 @@ module tb_tdc_power #(
       end
       "toggle": begin
         int idle_values[5] = '{0, 1, 7, 300, 2};
-        env.configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, half);
         if (gated) set_power(1'b1, 3);
         for (int frame = 1; frame <= 5; frame++) begin
           watch(frame_start(frame) + 2000 + 300 * frame);
@@ -318,7 +319,7 @@ module tb_tdc_power #(
         watch(frame_start(last_frame) + 200);
       end
       "test_mode": begin
-        env.configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, half);
         if (gated) set_power(1'b1, 4);
         watch(frame_start(1) + 1000);
         if (gated) env.test_mode = 1'b1;
@@ -331,14 +332,14 @@ module tb_tdc_power #(
         watch(frame_start(last_frame) + 200);
       end
       "idle_large": begin
-        env.configure(ALL_CHANNELS, 1, 1'b0);
+        env.configure(ALL_CHANNELS, 1, half);
         if (gated) set_power(1'b1, 3000);
         watch(frame_start(3) + 100);
         if (gated) set_power(1'b1, 16'hFFFF);
         watch(frame_start(last_frame) + 200);
       end
       "idle_zero": begin
-        env.configure(ALL_CHANNELS, 0, 1'b0);
+        env.configure(ALL_CHANNELS, 0, half);
         if (gated) set_power(1'b1, 0);
         watch(frame_start(last_frame) + 200);
       end
@@ -718,6 +719,7 @@ module tb_tdc_power #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "first_cycle";
+    void'($value$plusargs("HALF=%d", half));
     env.build();
     env.board.max_reports = 400;
     power = new(NUM_CHANNELS, env.model);
