@@ -61,8 +61,13 @@ module tw_tdc_env #(
   longint trailer_worst;  // cycles from a frame's end to its trailer, largest seen
   bit drive_line = 1'b1;  // cleared by a testbench that drives the snapshots itself
   bit check_controls = 1'b1;  // line enables and resolution against the model's configuration
+  // The driver copies the cycle and the activity flags it drove before it
+  // triggers line_driven. A process woken by the event reads the copies,
+  // because under Verilator it read the flags of the cycle before.
   bit line_live;  // the driver sampled the line model in this cycle
-  event line_driven;  // every falling edge, after the driver
+  longint line_cycle;
+  logic [NUM_CHANNELS-1:0] line_activity;
+  event line_driven;
 
   function automatic void fail(string text);
     errors++;
@@ -104,6 +109,8 @@ module tw_tdc_env #(
       tdl_snapshot = '0;
       tdl_activity = '0;
     end
+    line_cycle = count;
+    line_activity = tdl_activity;
     ->line_driven;
   end
 

@@ -61,7 +61,7 @@ module tb_tdc8;
       // cover, so only a disabled channel is predicted across such a change.
       checkable[channel] = on_port.edge_mode != 2 && at_wake.edge_mode != 2 && (!enabled ||
           (at_wake.idle_gate == now.idle_gate && at_wake.idle_cycles == now.idle_cycles));
-      if ((env.tdl_activity[channel] && announced.ch_en[channel]) ||
+      if ((env.line_activity[channel] && announced.ch_en[channel]) ||
           (announced.ch_en[channel] != on_port.ch_en[channel]) || shared_change) begin
         last_wake[channel] = cycle;
       end
@@ -75,7 +75,7 @@ module tb_tdc8;
   endfunction
 
   always @(env.line_driven) begin
-    if (env.line_live) note_power(env.count);
+    if (env.line_live) note_power(env.line_cycle);
     else begin
       foreach (last_wake[channel]) last_wake[channel] = -1_000_000;
       gated_expected.delete();
