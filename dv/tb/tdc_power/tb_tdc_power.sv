@@ -23,6 +23,7 @@ module tb_tdc_power #(
   int gated_reads;
   int gated_failures;
   int compared_words;
+  int reordered_frames;  // frames whose words left in another order with gating
   bit half;  // +HALF=1: the comparison runs in half resolution, except compare_tot_half
 
   // Edges of a first pass, kept to replay them after a reset
@@ -119,10 +120,10 @@ module tb_tdc_power #(
 
     env.check_counters(lost_sum);
     $display(
-        "RESULT test=%s frames=%0d hits_expected=%0d matched=%0d missing=%0d stat_lost=%0d compared_words=%0d",
+        "RESULT test=%s frames=%0d hits_expected=%0d matched=%0d missing=%0d stat_lost=%0d compared_words=%0d reordered_frames=%0d",
         test_name, env.stream.frames.size(),
         env.board.matched + env.board.missing + env.board.unchecked, env.board.matched,
-        env.board.missing, lost_sum, compared_words);
+        env.board.missing, lost_sum, compared_words, reordered_frames);
     $display(
         "RESULT test=%s activity_checks=%0d gated_reads=%0d gated_set_checks=%0d gated_clear_checks=%0d",
         test_name, power.activity_checks, gated_reads, power.gated_checks, power.open_checks);
@@ -158,45 +159,77 @@ module tb_tdc_power #(
     end
   endfunction
 
-  // Both epochs must carry the same words, frame by frame and in order
+  // The words of one channel and edge type, in the order they left
+  function automatic void split_words(logic [63:0] words[$], ref logic [63:0] lanes[string][$]);
+    lanes.delete();
+    foreach (words[h])
+    lanes[$sformatf("%0d.%0d", words[h][61:56], words[h][55:54])].push_back(words[h]);
+  endfunction
+
+  // Both epochs must carry the same words, frame by frame. Where a frame's
+  // words leave in the same order, every word and the trailer's CRC must
+  // match. The order across channels within a frame is not specified, so
+  // where it differs the frame must hold the same words, each channel and
+  // edge type in the same order, and the same counts.
   function automatic void compare_epochs(int first_epoch, int second_epoch, longint first_frame,
                                          longint last_frame);
     for (longint number = first_frame; number <= last_frame; number++) begin
       tw_frame first = env.received_frame(first_epoch, number);
       tw_frame second = env.received_frame(second_epoch, number);
+      bit same_order;
       if (first == null || second == null) begin
         env.fail($sformatf("frame %0d missing from a pass", number));
         continue;
       end
-      if (first.hits.size() != second.hits.size()) begin
-        env.fail($sformatf(
-                 "frame %0d: %0d hit words without gating, %0d with",
-                 number,
-                 first.hits.size(),
-                 second.hits.size()
-                 ));
-      end else begin
-        for (int h = 0; h < first.hits.size(); h++) begin
-          compared_words++;
-          if (first.hits[h] !== second.hits[h]) begin
+      same_order = first.hits.size() == second.hits.size();
+      for (int h = 0; h < first.hits.size() && same_order; h++) begin
+        same_order = first.hits[h] === second.hits[h];
+      end
+      if (same_order) compared_words += first.hits.size();
+      else begin
+        logic [63:0] first_lanes [string][$];
+        logic [63:0] second_lanes[string][$];
+        reordered_frames++;
+        split_words(first.hits, first_lanes);
+        split_words(second.hits, second_lanes);
+        foreach (first_lanes[lane]) begin
+          if (!second_lanes.exists(lane)) second_lanes[lane] = {};
+        end
+        foreach (second_lanes[lane]) begin
+          if (!first_lanes.exists(lane)) first_lanes[lane] = {};
+          if (first_lanes[lane].size() != second_lanes[lane].size()) begin
             env.fail($sformatf(
-                     "frame %0d word %0d: %s without gating, %s with",
+                     "frame %0d: %0d words of channel.edge %s without gating, %0d with",
                      number,
-                     h + 1,
-                     env.board.describe_word(
-                         first.hits[h]
-                     ),
-                     env.board.describe_word(
-                         second.hits[h]
-                     )
+                     first_lanes[lane].size(),
+                     lane,
+                     second_lanes[lane].size()
                      ));
-            break;
+            continue;
+          end
+          foreach (first_lanes[lane][h]) begin
+            compared_words++;
+            if (first_lanes[lane][h] !== second_lanes[lane][h]) begin
+              env.fail($sformatf(
+                       "frame %0d channel.edge %s word %0d: %s without gating, %s with",
+                       number,
+                       lane,
+                       h + 1,
+                       env.board.describe_word(
+                           first_lanes[lane][h]
+                       ),
+                       env.board.describe_word(
+                           second_lanes[lane][h]
+                       )
+                       ));
+              break;
+            end
           end
         end
       end
       compared_words += 2;
-      if (first.lost_count != second.lost_count || first.crc !== second.crc ||
-          first.hit_count != second.hit_count) begin
+      if (first.lost_count != second.lost_count || first.hit_count != second.hit_count ||
+          (same_order && first.crc !== second.crc)) begin
         env.fail($sformatf(
                  "frame %0d trailer: count %0d lost %0d CRC %08h without gating, %0d %0d %08h with",
                  number,
