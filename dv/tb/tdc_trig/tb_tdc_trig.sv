@@ -1,10 +1,12 @@
-// Eight-channel top-level testbench of triggered readout, one test a run selected by +TEST.
-module tb_tdc_trig;
+// Top-level testbench of triggered readout, one test a run selected by +TEST.
+module tb_tdc_trig #(
+    parameter int NUM_CHANNELS = 8
+);
 
   import tw_env_pkg::*;
   import tw_model_pkg::*;
 
-  localparam int NUM_CHANNELS = 8;
+  localparam logic [63:0] ALL_CHANNELS = (NUM_CHANNELS == 64) ? '1 : (64'd1 << NUM_CHANNELS) - 1;
   localparam int NUM_TAPS = 384;
   localparam longint FRAME = 4096;
   localparam real PERIOD_PS = 1739.0;
@@ -21,6 +23,7 @@ module tb_tdc_trig;
   // REGISTER OFFSETS
   localparam logic [11:0] ID = 12'h000;
   localparam logic [11:0] CH_EN_LO = 12'h010;
+  localparam logic [11:0] CH_EN_HI = 12'h014;
   localparam logic [11:0] MODE = 12'h018;
   localparam logic [11:0] APPLY = 12'h024;
   localparam logic [11:0] TRIG_LAT = 12'h030;
@@ -89,6 +92,8 @@ module tb_tdc_trig;
   bit fast_quiet;  // skip the line model while every line is idle
   int idle_cycles;  // cycles the line model has been idle
   bit check_close;  // the stream is always ready, so events must close within their bound
+  longint stall_start;  // the one stall that the close check allows
+  longint stall_end = -1;
   int first_epoch;
   longint triggers_fired;  // pulses since the last reset
 
@@ -194,8 +199,9 @@ module tb_tdc_trig;
   endfunction
 
   // Triggered readout from the next frame boundary
-  task automatic setup(logic [7:0] channels, int edge_mode, int latency, int window);
-    write_reg(CH_EN_LO, 32'(channels));
+  task automatic setup(logic [63:0] channels, int edge_mode, int latency, int window);
+    write_reg(CH_EN_LO, channels[31:0]);
+    if (NUM_CHANNELS > 32) write_reg(CH_EN_HI, channels[63:32]);
     write_reg(MODE, mode_value(1'b1, edge_mode));
     write_reg(APPLY, 32'd1);
     write_reg(TRIG_LAT, 32'(latency));
@@ -210,7 +216,7 @@ module tb_tdc_trig;
     return frame * FRAME;
   endfunction
 
-  task automatic hits(logic [7:0] channels, longint first_cycle, longint last_cycle, real rate_mhz);
+  task automatic hits(logic [63:0] channels, longint first_cycle, longint last_cycle, real rate_mhz);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (channels[channel]) begin
         void'(gen.poisson(channel, first_cycle, last_cycle, rate_mhz, 1000.0, 20000.0));
@@ -222,7 +228,8 @@ module tb_tdc_trig;
   task automatic hits_around(longint cycle);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int side = -4; side <= 4; side += 4) begin
-        void'(gen.pulse_at_code(channel, cycle + side + channel % 2, 20 + 29 * channel, 1200.0));
+        void'(gen.pulse_at_code(channel, cycle + side + channel % 2, 20 + (29 * channel) % 250,
+                                  1200.0));
       end
     end
   endtask
@@ -438,14 +445,17 @@ module tb_tdc_trig;
 
   // On an always-ready stream each event's trailer follows its close, which
   // comes at the latest TRIG_WIN + 1,032 cycles after the latest of its
-  // trigger, its window end and the previous close. The previous trailer
-  // bounds the previous close.
+  // trigger, its window end and the previous close. The previous close is
+  // bounded by its trailer and by its own bound. Across a stall the trailer
+  // may wait for the release and then for every word still queued ahead of
+  // it.
   function automatic void check_close_bound();
     longint previous = 0;
     foreach (model.triggers[i]) begin
       tw_trigger_event trigger_item = model.triggers[i];
       longint window_end;
       longint bound;
+      longint latest;
       int window;
       if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
       window = model.cfg_at(trigger_item.cycle).trig_win;
@@ -454,17 +464,69 @@ module tb_tdc_trig;
       bound = trigger_item.cycle;
       if (window_end > bound) bound = window_end;
       if (previous > bound) bound = previous;
-      bound += window + EVENT_MARGIN + TRAILER_SLACK;
-      if (trigger_item.trailer_count > bound) begin
+      bound += window + EVENT_MARGIN;
+      latest = bound;
+      if (stall_end >= 0 && bound + TRAILER_SLACK >= stall_start) begin
+        if (latest < stall_end) latest = stall_end;
+        latest += words_queued(i, latest);
+      end
+      latest += TRAILER_SLACK;
+      if (trigger_item.trailer_count > latest) begin
         fail($sformatf(
              "%s: trailer at %0d, after its close bound %0d",
              trigger_item.describe(),
              trigger_item.trailer_count,
-             bound
+             latest
              ));
       end
-      previous = trigger_item.trailer_count;
+      previous = (trigger_item.trailer_count < bound) ? trigger_item.trailer_count : bound;
     end
+  endfunction
+
+  // Words of the events up to the given trigger whose trailers had not
+  // left by a cycle
+  function automatic longint words_queued(int last, longint cycle);
+    longint words = 0;
+    for (int i = 0; i <= last; i++) begin
+      tw_trigger_event trigger_item = model.triggers[i];
+      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
+      if (trigger_item.trailer_count >= cycle) words += trigger_item.received.hits.size() + 2;
+    end
+    return words;
+  endfunction
+
+  function automatic void report_loss(int lost);
+    int taken = 0;
+    int unmatched = 0;
+    foreach (model.hits[i]) begin
+      if (model.hits[i].epoch == model.epoch && model.hits[i].triggered) taken++;
+    end
+    foreach (board.unmatched_of[channel]) unmatched += board.unmatched_of[channel];
+    $display(
+        "RESULT triggered hits %0d, %0d of them in some window, %0d lost (%.2e), %0d of %0d hit and event pairs not sent",
+        taken, taken - unmatched, lost, taken > 0 ? real'(lost) / real'(taken) : 0.0,
+        board.event_missing, board.event_matched + board.event_missing);
+  endfunction
+
+  // Output time of each event on the port, from its header to its trailer
+  function automatic void report_read_cycles();
+    longint total = 0;
+    longint longest = 0;
+    int events = 0;
+    int words = 0;
+    foreach (model.triggers[i]) begin
+      tw_frame received = model.triggers[i].received;
+      longint cycles;
+      if (model.triggers[i].epoch != model.epoch || received == null) continue;
+      cycles = longint'(received.trailer_cycle - received.header_cycle);
+      total += cycles;
+      words += received.hits.size();
+      if (cycles > longest) longest = cycles;
+      events++;
+    end
+    if (events == 0) return;
+    $display("RESULT read cycles per event: mean %.1f longest %0d, hit words per event %.1f",
+             real'(total) / real'(events), longest, real'(words) / real'(events));
   endfunction
 
   task automatic finish(bit lossless);
@@ -527,6 +589,8 @@ module tb_tdc_trig;
         "RESULT test=%s triggers=%0d events=%0d cut=%0d dropped=%0d event_hits=%0d missing_pairs=%0d stat_lost=%0d frame_hits=%0d",
         test_name, triggers_fired, board.events_checked, cut_events, dropped, board.event_matched,
         board.event_missing, stat_sum, board.matched);
+    report_loss(stat_sum);
+    report_read_cycles();
     if (board.events_checked == 0 || board.event_matched == 0) fail("no event hit was checked");
     errors += board.errors + stream.errors + sink.errors;
     if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
@@ -551,7 +615,7 @@ module tb_tdc_trig;
     write_reg(PWR_CTRL, 32'h0000_4001);
     read_reg(STAT_LOST + 12'(4 * 5), value);
     if (value != 0) fail($sformatf("STAT_LOST[5] reads %0d after the script", value));
-    hits(8'hFF, frame_start(1) + 50, frame_start(7), 4.0);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7), 4.0);
     start_triggers(random_times(frame_start(1) + 200, frame_start(7), 300, 2500));
     wait_count(frame_start(7) + 7000);
     last_event(40000);
@@ -562,8 +626,8 @@ module tb_tdc_trig;
   task automatic test_group_limit();
     board.expect_no_loss = 1'b1;
     sink.ready_percent   = 90;
-    setup(8'hFF, 0, 5750, 575);
-    hits(8'hFF, frame_start(1) + 50, frame_start(8), 4.0);
+    setup(ALL_CHANNELS, 0, 5750, 575);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(8), 4.0);
     start_triggers(random_times(frame_start(2) + 1700, frame_start(8), 200, 3000));
     wait_count(frame_start(8) + 7000);
     last_event(40000);
@@ -577,8 +641,8 @@ module tb_tdc_trig;
     void'($value$plusargs("EDGES=%d", edge_mode));
     board.expect_no_loss = 1'b1;
     sink.ready_percent   = 80;
-    setup(8'hFF, edge_mode, 1500, 1000);
-    hits(8'hFF, frame_start(1) + 50, frame_start(5), 2.0);
+    setup(ALL_CHANNELS, edge_mode, 1500, 1000);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(5), 2.0);
     start_triggers(random_times(frame_start(1) + 1600, frame_start(5), 50, 600));
     wait_count(frame_start(5) + 2000);
     last_event(40000);
@@ -592,8 +656,8 @@ module tb_tdc_trig;
   task automatic test_burst(real rate_mhz, bit lossless);
     board.expect_no_loss = lossless;
     check_close = 1'b1;
-    setup(8'hFF, 0, 5750, 575);
-    hits(8'hFF, frame_start(1) + 50, frame_start(7), rate_mhz);
+    setup(ALL_CHANNELS, 0, 5750, 575);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7), rate_mhz);
     wait_count(frame_start(3) + 100);
     repeat (16) fire(2, 2);
     wait_count(frame_start(5) + 1000);
@@ -610,8 +674,8 @@ module tb_tdc_trig;
     board.expect_no_loss = 1'b1;
     sink.ready_percent = 90;
     stream.frame_gaps = 1'b1;
-    setup(8'hFF, 1, 300, 2000);
-    hits(8'hFF, frame_start(1) + 50, frame_start(8) - 50, 2.0);
+    setup(ALL_CHANNELS, 1, 300, 2000);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(8) - 50, 2.0);
     for (longint frame = 3; frame <= 5; frame++) hits_around(frame_start(frame));
     cycles = random_times(frame_start(1) + 400, frame_start(2) + 3000, 300, 1500);
     cycles.push_back(frame_start(3) - 700);
@@ -640,8 +704,8 @@ module tb_tdc_trig;
     board.expect_no_loss = 1'b1;
     check_close = 1'b1;
     write_reg(IRQ_ENABLE, 32'(1 << IRQ_TRIG_LOST));
-    setup(8'hFF, 0, 100, 2000);
-    hits(8'hFF, frame_start(1) + 50, frame_start(5), 4.0);
+    setup(ALL_CHANNELS, 0, 100, 2000);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(5), 4.0);
 
     wait_count(frame_start(2) + 1000);
     repeat (16) fire(2, 2);
@@ -672,14 +736,14 @@ module tb_tdc_trig;
     logic [31:0] value;
     board.expect_no_loss = 1'b1;
     sink.ready_percent   = 90;
-    setup(8'hFF, 1, 0, 0);
+    setup(ALL_CHANNELS, 1, 0, 0);
     write_reg(TRIG_LAT, 32'hFFFF_FFFF);
     write_reg(TRIG_WIN, 32'hFFFF_FFFF);
     read_reg(TRIG_LAT, value);
     if (value != 32'd8191) fail($sformatf("TRIG_LAT reads %0d", value));
     read_reg(TRIG_WIN, value);
     if (value != 32'd4095) fail($sformatf("TRIG_WIN reads %0d", value));
-    hits(8'hFF, frame_start(1) + 50, frame_start(9), 0.8);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(9), 0.8);
     start_triggers(random_times(frame_start(1) + 6000, frame_start(9), 1000, 6000));
     wait_count(frame_start(9) + 1000);
     drain_events(60000);
@@ -695,8 +759,8 @@ module tb_tdc_trig;
     cycle_list_t cycles;
     board.expect_no_loss = 1'b1;
     sink.ready_percent   = 85;
-    setup(8'hFF, 1, 300, 800);
-    hits(8'hFF, frame_start(1) + 50, frame_start(6), 2.0);
+    setup(ALL_CHANNELS, 1, 300, 800);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(6), 2.0);
     for (longint frame = 2; frame <= 5; frame++) begin
       hits_around(frame_start(frame));
       cycles.push_back(frame_start(frame) - 250 + longint'($urandom_range(200)));
@@ -716,11 +780,11 @@ module tb_tdc_trig;
     sink.ready_percent = 90;
     max_cycles = 1200000;
     fast_quiet = 1'b1;
-    setup(8'hFF, 1, 2000, 1500);
-    hits(8'hFF, frame_start(1) + 50, frame_start(3), 2.0);
+    setup(ALL_CHANNELS, 1, 2000, 1500);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(3), 2.0);
     start_triggers(random_times(frame_start(1) + 2100, frame_start(3), 300, 1500));
     wait_count(STAMP_SPAN - 9000);
-    hits(8'hFF, STAMP_SPAN - 6000, STAMP_SPAN + 6000, 3.0);
+    hits(ALL_CHANNELS, STAMP_SPAN - 6000, STAMP_SPAN + 6000, 3.0);
     hits_around(STAMP_SPAN);
     cycles = '{
         STAMP_SPAN - 100,
@@ -756,8 +820,8 @@ module tb_tdc_trig;
     recovered = release_count + 2000 + 3500 + 3000;
     last_cycle = (release_count / FRAME + 6) * FRAME;
     board.expect_no_loss = 1'b1;
-    setup(8'hFF, 0, 2000, 1500);
-    hits(8'hFF, frame_start(1) + 50, last_cycle, 6.0);
+    setup(ALL_CHANNELS, 0, 2000, 1500);
+    hits(ALL_CHANNELS, frame_start(1) + 50, last_cycle, 6.0);
     start_triggers(random_times(frame_start(1) + 2100, last_cycle, 800, 2000));
     wait_count(stall_start);
     sink.stall(int'(stall_cycles));
@@ -813,12 +877,13 @@ module tb_tdc_trig;
     board.expect_no_loss = 1'b1;
     sink.ready_percent = 85;
     stream.frame_gaps = 1'b1;
-    write_reg(CH_EN_LO, 32'h0000_00FF);
+    write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
+    if (NUM_CHANNELS > 32) write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
     write_reg(MODE, mode_value(1'b0, 1));
     write_reg(APPLY, 32'd1);
     write_reg(TRIG_LAT, 32'd5750);
     write_reg(TRIG_WIN, 32'd575);
-    hits(8'hFF, frame_start(1) + 50, frame_start(10) - 50, 2.0);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(10) - 50, 2.0);
     for (longint frame = 2; frame <= 8; frame++) hits_around(frame_start(frame));
 
     cycles = '{
@@ -861,8 +926,8 @@ module tb_tdc_trig;
     first_epoch = model.epoch;
     board.expect_no_loss = 1'b1;
     sink.ready_percent = 90;
-    setup(8'hFF, 1, 2000, 1000);
-    hits(8'hFF, frame_start(1) + 50, frame_start(4), 3.0);
+    setup(ALL_CHANNELS, 1, 2000, 1000);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(4), 3.0);
     cycles = random_times(frame_start(1) + 2100, frame_start(3) + 600, 300, 900);
     cycles.push_back(frame_start(3) + 934);
     start_triggers(cycles);
@@ -903,8 +968,8 @@ module tb_tdc_trig;
     @(negedge clk);
     sink_offset = longint'(sink.cycle) - count;
 
-    setup(8'hFF, 1, 2000, 1000);
-    hits(8'hFF, frame_start(1) + 50, frame_start(4), 3.0);
+    setup(ALL_CHANNELS, 1, 2000, 1000);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(4), 3.0);
     start_triggers(random_times(frame_start(1) + 2100, frame_start(4), 300, 900));
     foreach (model.hits[i]) begin
       if (model.hits[i].epoch == first_epoch) model.hits[i].may_lose = 1'b1;
@@ -923,9 +988,9 @@ module tb_tdc_trig;
     board.expect_no_loss = 1'b1;
     sink.ready_percent   = 90;
     write_reg(IRQ_ENABLE, 32'(1 << IRQ_HIT_LOST));
-    setup(8'hFF, 0, 5750, 575);
-    hits(8'hFF, frame_start(1) + 50, frame_start(7), 8.0);
-    hits(8'hFF, frame_start(7), frame_start(11), 1.0);
+    setup(ALL_CHANNELS, 0, 5750, 575);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7), 8.0);
+    hits(ALL_CHANNELS, frame_start(7), frame_start(11), 1.0);
     start_triggers(random_times(frame_start(2) + 1700, frame_start(11), 500, 3000));
     wait_count(frame_start(11) + 7000);
     foreach (model.hits[i]) begin
@@ -946,6 +1011,257 @@ module tb_tdc_trig;
     finish(1'b0);
   endtask
 
+  function automatic void note_stall(longint first_cycle, longint cycles);
+    stall_start = first_cycle;
+    stall_end = first_cycle + cycles;
+  endfunction
+
+  // Every hit of the epoch before a cycle may be lost, if counted
+  function automatic void allow_loss_before(longint cycle);
+    foreach (model.hits[i]) begin
+      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle < cycle) begin
+        model.hits[i].may_lose = 1'b1;
+      end
+    end
+  endfunction
+
+  task automatic read_lost_total(output int total);
+    total = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      logic [31:0] lost;
+      read_reg(STAT_LOST + 12'(4 * channel), lost);
+      total += int'(lost);
+    end
+  endtask
+
+  // Windows of 40 cycles that start 0 to 12 cycles into a frame or into a
+  // 128-cycle slot of the time index, and are scanned a few tens of cycles
+  // later. Hits run for eight frames, so the index holds an older entry for
+  // every slot (C1).
+  task automatic test_boundary_scan();
+    cycle_list_t cycles;
+    board.expect_no_loss = 1'b1;
+    check_close = 1'b1;
+    setup(ALL_CHANNELS, 1, 16, 40);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(10), 4.0);
+    for (longint frame = 2; frame <= 9; frame++) hits_around(frame_start(frame));
+    for (longint slot = frame_start(2) / 128; slot < frame_start(10) / 128; slot++) begin
+      cycles.push_back(slot * 128 + 16 + longint'($urandom_range(12)));
+    end
+    start_triggers(cycles);
+    wait_count(frame_start(10) + 200);
+    last_event(40000);
+    finish(1'b1);
+  endtask
+
+  // The buffer overflows in TOT mode, with pulses at 10 MHz and a stall of
+  // 8,000 cycles while triggers keep coming (C1). Every loss is counted,
+  // events close within their bound, and once the overload has left the
+  // latency span nothing is lost.
+  task automatic test_full_buffer();
+    longint stall_start = frame_start(3) + 500;
+    longint recovered = frame_start(6) + 5750 + 575 + 3000;
+    board.expect_no_loss = 1'b1;
+    check_close = 1'b1;
+    setup(ALL_CHANNELS, 2, 5750, 575);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(6), 10.0);
+    hits(ALL_CHANNELS, frame_start(6), frame_start(11), 1.0);
+    start_triggers(random_times(frame_start(2) + 1700, frame_start(11), 300, 2500));
+    wait_count(stall_start);
+    sink.stall(8000);
+    note_stall(stall_start, 8000);
+    wait_count(frame_start(11) + 7000);
+    allow_loss_before(recovered);
+    last_event(60000);
+    finish(1'b0);
+  endtask
+
+  // Hits only inside the windows of the given triggers, so that every hit
+  // missing from its events must be counted lost
+  task automatic hits_in_windows(cycle_list_t triggers, int latency, int window, real rate_mhz);
+    longint first = -1;
+    longint last = -1;
+    foreach (triggers[i]) begin
+      longint start = triggers[i] - latency;
+      if (first >= 0 && start > last) begin
+        hits(ALL_CHANNELS, first, last, rate_mhz);
+        first = -1;
+      end
+      if (first < 0) first = start;
+      if (start + window > last) last = start + window;
+    end
+    if (first >= 0) hits(ALL_CHANNELS, first, last, rate_mhz);
+  endtask
+
+  // Ten triggers 150 cycles apart at TRIG_LAT 5750 wait behind a stall of
+  // 12,000 cycles (C2). The last events are read more than 16,384 cycles
+  // after their window start. Hits lie only in windows, and every one
+  // must be sent once in each of its events or counted lost.
+  task automatic test_stall_queue();
+    longint stall_start = frame_start(3);
+    longint release_count = stall_start + 12000;
+    longint recovered = release_count + 5750 + 575 + 3000;
+    cycle_list_t cycles;
+    board.expect_no_loss = 1'b1;
+    check_close = 1'b1;
+    setup(ALL_CHANNELS, 0, 5750, 575);
+    cycles = random_times(frame_start(1) + 5800, stall_start - 2000, 800, 2500);
+    for (int i = 0; i < 10; i++) cycles.push_back(stall_start + 100 + 150 * i);
+    cycles = {cycles, random_times(release_count + 2000, frame_start(10), 800, 2500)};
+    hits_in_windows(cycles, 5750, 575, 4.0);
+    start_triggers(cycles);
+    wait_count(stall_start);
+    sink.stall(12000);
+    note_stall(stall_start, 12000);
+    wait_count(frame_start(10) + 7000);
+    allow_loss_before(recovered);
+    last_event(60000);
+    finish(1'b0);
+  endtask
+
+  // Fourteen triggers wait behind a stall when the readout changes to
+  // TRIGGERLESS (C4). Their events are sent before the frames, and no event
+  // number comes again in the next triggered period. Short pulses then run
+  // through the drain of the queue, where the trigger unit goes idle, and a
+  // long pulse spans the change back to TRIGGERED. Each must be counted once.
+  task automatic test_mode_queue();
+    longint change = frame_start(3);
+    longint back = frame_start(6);
+    int edge_mode = 1;
+    real rate_mhz = 3.0;
+    void'($value$plusargs("EDGES=%d", edge_mode));
+    void'($value$plusargs("RATE=%f", rate_mhz));
+    board.expect_no_loss = 1'b1;
+    stream.frame_gaps = 1'b1;
+    max_cycles = 120000;
+    setup(ALL_CHANNELS, edge_mode, 1500, 800);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(10) - 50, rate_mhz);
+    trigger_train(random_times(frame_start(1) + 1600, frame_start(2) + 3000, 400, 1200), 2, 2);
+    write_reg(MODE, mode_value(1'b0, edge_mode));
+    write_reg(APPLY, 32'd1);
+
+    // Queue full at the change
+    wait_count(change - 300);
+    sink.stall(1500);
+    wait_count(change - 200);
+    repeat (14) fire(2, 2);
+
+    // Pulses through the idle entry
+    wait_count(change + 4);
+    while (count < change + 4000) fire(2, 2);
+
+    // A pulse across the idle exit
+    wait_count(frame_start(5) + 100);
+    write_reg(MODE, mode_value(1'b1, edge_mode));
+    write_reg(APPLY, 32'd1);
+    wait_count(back - 600);
+    fire(1200, 2);
+
+    trigger_train(random_times(back + 1600, frame_start(8) - 500, 300, 1200), 2, 2);
+    write_reg(MODE, mode_value(1'b0, edge_mode));
+    write_reg(APPLY, 32'd1);
+    wait_frame_received(10);
+    finish(1'b1);
+  endtask
+
+  // TRIG_WIN 2000 above TRIG_LAT 300, 8 MHz on every channel and a stall of
+  // 10,000 cycles, so the buffer is full while windows wait. Hits that find
+  // no place are counted as they come: at the release STAT_LOST holds every
+  // hit of the stall beyond what the buffers, FIFOs and output path hold.
+  // After the release the group's later hits are all sent.
+  task automatic test_late_full();
+    localparam int BUFFER_HITS = 512;
+    localparam int FIFO_HITS = 8;
+    longint stall_start = frame_start(3);
+    longint release_count = stall_start + 10000;
+    longint recovered = frame_start(6) + 2400;
+    longint read_start = release_count - 60;
+    int groups = (NUM_CHANNELS + 7) / 8;
+    int arrivals = 0;
+    int held_most;
+    int lost_seen;
+    board.expect_no_loss = 1'b1;
+    check_close = 1'b1;
+    setup(ALL_CHANNELS, 0, 300, 2000);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(6), 8.0);
+    hits(ALL_CHANNELS, frame_start(6), frame_start(10), 1.0);
+    start_triggers(random_times(frame_start(1) + 500, frame_start(10), 1000, 1500));
+    wait_count(stall_start);
+    sink.stall(10000);
+    note_stall(stall_start, 10000);
+
+    wait_count(read_start);
+    read_lost_total(lost_seen);
+    foreach (model.hits[i]) begin
+      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle >= stall_start &&
+          model.hits[i].cycle < read_start - 20) begin
+        arrivals++;
+      end
+    end
+    held_most = groups * BUFFER_HITS + NUM_CHANNELS * FIFO_HITS + OUTPUT_SLACK;
+    $display("RESULT late_full: %0d hits in the stall, %0d counted lost at its end, at most %0d held",
+             arrivals, lost_seen, held_most);
+    if (arrivals <= held_most) fail("the stall did not overflow the buffer");
+    if (lost_seen < arrivals - held_most) begin
+      fail($sformatf(
+           "%0d hits arrived in the stall and %0d were counted lost, at most %0d can be held",
+           arrivals,
+           lost_seen,
+           held_most
+           ));
+    end
+
+    wait_count(frame_start(10) + 3000);
+    allow_loss_before(recovered);
+    last_event(60000);
+    finish(1'b0);
+  endtask
+
+  // Windows at the largest TRIG_LAT and TRIG_WIN, cut at the boundary where
+  // triggered readout starts and read thousands of cycles after it. With
+  // +STALL_CYCLES=N the stream stalls from just before the second trigger,
+  // and with +RATE=4 the buffer is full by then, so hits may be lost but
+  // must be counted.
+  task automatic test_cut_late();
+    cycle_list_t cycles;
+    int stall_cycles = 0;
+    real rate_mhz = 2.0;
+    void'($value$plusargs("STALL_CYCLES=%d", stall_cycles));
+    void'($value$plusargs("RATE=%f", rate_mhz));
+    board.expect_no_loss = 1'b1;
+    stream.frame_gaps = 1'b1;
+    write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
+    if (NUM_CHANNELS > 32) write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
+    write_reg(MODE, mode_value(1'b0, 1));
+    write_reg(APPLY, 32'd1);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7) - 50, rate_mhz);
+    wait_count(frame_start(1) + 500);
+    write_reg(TRIG_LAT, 32'd8191);
+    write_reg(TRIG_WIN, 32'd4095);
+    write_reg(MODE, mode_value(1'b1, 1));
+    write_reg(APPLY, 32'd1);
+    cycles = '{
+        frame_start(2) + 2000,
+        frame_start(2) + 6700,
+        frame_start(2) + 7500,
+        frame_start(4) + 100,
+        frame_start(4) + 3000,
+        frame_start(5) + 2500
+    };
+    start_triggers(cycles);
+    if (stall_cycles > 0) begin
+      wait_count(frame_start(2) + 6500);
+      sink.stall(stall_cycles);
+      note_stall(frame_start(2) + 6500, stall_cycles);
+    end
+    wait_count(frame_start(5) + 3000);
+    write_reg(MODE, mode_value(1'b0, 1));
+    write_reg(APPLY, 32'd1);
+    wait_frame_received(7);
+    if (rate_mhz > 3.0) allow_loss_before(frame_start(5));
+    finish(rate_mhz <= 3.0);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "bringup": test_bringup();
@@ -963,6 +1279,12 @@ module tb_tdc_trig;
       "mode_change": test_mode_change();
       "reset_event": test_reset_event();
       "above_limit": test_above_limit();
+      "boundary_scan": test_boundary_scan();
+      "full_buffer": test_full_buffer();
+      "stall_queue": test_stall_queue();
+      "mode_queue": test_mode_queue();
+      "late_full": test_late_full();
+      "cut_late": test_cut_late();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
