@@ -5,11 +5,9 @@ module tb_tdc_trig #(
 
   import tw_env_pkg::*;
   import tw_model_pkg::*;
+  import tw_top_pkg::*;
 
   localparam logic [63:0] ALL_CHANNELS = (NUM_CHANNELS == 64) ? '1 : (64'd1 << NUM_CHANNELS) - 1;
-  localparam int NUM_TAPS = 384;
-  localparam longint FRAME = 4096;
-  localparam real PERIOD_PS = 1739.0;
   localparam int CLOCK_PERIOD = 1740;  // harness time units
   localparam longint STAMP_SPAN = 2 ** 20;
   localparam int TRIGGER_FIFO = 16;
@@ -20,75 +18,14 @@ module tb_tdc_trig #(
   localparam int TRAILER_SLACK = 96;  // cycles from a close to its trailer on a ready stream
   localparam int IDLE_BEFORE_SKIP = 8;  // idle cycles before the line model is skipped
 
-  // REGISTER OFFSETS
-  localparam logic [11:0] ID = 12'h000;
-  localparam logic [11:0] CH_EN_LO = 12'h010;
-  localparam logic [11:0] CH_EN_HI = 12'h014;
-  localparam logic [11:0] MODE = 12'h018;
-  localparam logic [11:0] APPLY = 12'h024;
-  localparam logic [11:0] TRIG_LAT = 12'h030;
-  localparam logic [11:0] TRIG_WIN = 12'h034;
-  localparam logic [11:0] CAL_CTRL = 12'h038;
-  localparam logic [11:0] PWR_CTRL = 12'h040;
-  localparam logic [11:0] TRIG_COUNT = 12'h068;
-  localparam logic [11:0] TRIG_LOST = 12'h06C;
-  localparam logic [11:0] IRQ_STATUS = 12'h070;
-  localparam logic [11:0] IRQ_ENABLE = 12'h074;
-  localparam logic [11:0] STAT_LOST = 12'h100;
-
   localparam int IRQ_HIT_LOST = 0;
   localparam int IRQ_TRIG_LOST = 1;
 
   typedef longint cycle_list_t[$];
 
-  // CLOCK, RESET AND BLOCK UNDER TEST
-  logic   clk;
-  logic   rst_n = 1'b0;
-  longint count;
-  longint max_cycles = 200000;
-  logic   test_mode = 1'b0;
-  logic   trigger = 1'b0;
+  tw_tdc_env #(.NUM_CHANNELS(NUM_CHANNELS)) env ();
 
-  tw_apb_if apb (.clk(clk));
-  tw_axis_if axis (.clk(clk));
-
-  logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot;
-  logic [NUM_CHANNELS-1:0] tdl_activity;
-  logic [NUM_CHANNELS-1:0] tdl_enable;
-  logic tdl_half_res;
-  logic irq;
-
-  tw_tdc_harness #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_TAPS(NUM_TAPS)
-  ) harness (
-      .clk(clk),
-      .rst_n(rst_n),
-      .count(count),
-      .max_cycles(max_cycles),
-      .test_mode(test_mode),
-      .trigger(trigger),
-      .tdl_snapshot(tdl_snapshot),
-      .tdl_activity(tdl_activity),
-      .tdl_enable(tdl_enable),
-      .tdl_half_res(tdl_half_res),
-      .irq(irq),
-      .apb(apb),
-      .axis(axis)
-  );
-
-  // ENVIRONMENT
-  tw_apb_bfm bfm;
-  tw_axis_sink sink;
-  tw_stream_checker stream;
-  tw_tdl_model line;
-  tw_ref_model model;
-  tw_scoreboard board;
-  tw_hit_gen gen;
-  int errors;
   string test_name;
-  longint sink_offset;  // sink cycle minus count
-  int control_errors;
   bit fast_quiet;  // skip the line model while every line is idle
   int idle_cycles;  // cycles the line model has been idle
   bit check_close;  // the stream is always ready, so events must close within their bound
@@ -97,129 +34,54 @@ module tb_tdc_trig #(
   int first_epoch;
   longint triggers_fired;  // pulses since the last reset
 
-  function void fail(string text);
-    errors++;
-    $error("TB %s", text);
-  endfunction
-
-  // DELAY-LINE DRIVER
+  // QUIET LINES
+  // An idle line shows zeros, so long quiet stretches skip the line and
+  // reference models, but only once the snapshots still on their way to the
+  // port are quiet too. New edges are placed ahead of their cycle, so the
+  // driver resumes in time.
   function automatic bit line_idle();
-    if (line.seen_queue.size() != 0) return 1'b0;
+    if (env.line.seen_queue.size() != 0) return 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (line.edges[channel].size() != 0 || line.base_level[channel] ||
-          line.held_level[channel] || line.last_tap0[channel]) begin
+      if (env.line.edges[channel].size() != 0 || env.line.base_level[channel] ||
+          env.line.held_level[channel] || env.line.last_tap0[channel]) begin
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  // Every falling edge: record the line controls of this cycle, sample its
-  // snapshot, put the snapshot of three cycles back on the port and feed the
-  // reference model with the edges shown first. An idle line shows zeros, so
-  // long quiet stretches skip the model, but only once the snapshots still
-  // on their way to the port are quiet too.
-  always @(negedge clk) begin
-    if (line != null && rst_n) begin
-      automatic tw_cfg cfg = model.cfg_at(count);
-      idle_cycles = line_idle() ? idle_cycles + 1 : 0;
-      if (fast_quiet && idle_cycles > IDLE_BEFORE_SKIP) begin
-        tdl_snapshot = '0;
-        tdl_activity = '0;
-      end else begin
-        line.set_controls(count, 64'(tdl_enable), tdl_half_res);
-        line.sample(count);
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = line.snapshot_of(count - 3, channel);
-          tdl_activity[channel] = line.activity_of(count - 2, channel);
-        end
-        while (line.seen_queue.size() > 0) model.process_edge(line.seen_queue.pop_front());
-        model.tick(count - 1);
+  always @(env.line_driven) begin
+    if (env.line != null) begin
+      idle_cycles = (env.rst_n && line_idle()) ? idle_cycles + 1 : 0;
+      env.drive_line = !(fast_quiet && idle_cycles > IDLE_BEFORE_SKIP);
+      if (!env.drive_line) begin
+        env.tdl_snapshot = '0;
+        env.tdl_activity = '0;
       end
-      if (tdl_enable !== cfg.ch_en[NUM_CHANNELS-1:0] || tdl_half_res !== cfg.half) begin
-        control_errors++;
-        if (control_errors <= 5)
-          fail($sformatf(
-               "cycle %0d: line enable %b half %b, expected %b and %b",
-               count,
-               tdl_enable,
-               tdl_half_res,
-               cfg.ch_en[NUM_CHANNELS-1:0],
-               cfg.half
-               ));
-        else errors++;
-      end
-    end else begin
-      tdl_snapshot = '0;
-      tdl_activity = '0;
-    end
-  end
-
-  // QUIET OUTPUTS IN RESET
-  always @(negedge clk) begin
-    if (!rst_n && line != null) begin
-      if (apb.pready !== 1'b0) fail("pready not low in reset");
-      if (axis.tvalid !== 1'b0) fail("tvalid not low in reset");
     end
   end
 
   // HELPERS
   task automatic reset_block(int cycles);
-    @(negedge clk);
-    rst_n = 1'b0;
-    sink.active = 1'b0;
-    sink.reset();
-    repeat (cycles) @(negedge clk);
-    line.clear();
-    model.reset();
-    stream.reset();
-    gen.restart();
+    env.reset_block(cycles);
     triggers_fired = 0;
-    sink.active = 1'b1;
-    rst_n = 1'b1;
-    @(negedge clk);
-    sink_offset = longint'(sink.cycle) - count;
   endtask
-
-  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
-    logic slverr;
-    bfm.write(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("write 0x%03h: PSLVERR", addr));
-    model.apb_write(addr, data, 4'hF, count);
-  endtask
-
-  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
-    bfm.read(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("read 0x%03h: PSLVERR", addr));
-  endtask
-
-  function automatic logic [31:0] mode_value(bit triggered, int edge_mode);
-    return {23'd0, 1'b0, 2'd0, 2'(edge_mode), 3'd0, triggered};
-  endfunction
 
   // Triggered readout from the next frame boundary
   task automatic setup(logic [63:0] channels, int edge_mode, int latency, int window);
-    write_reg(CH_EN_LO, channels[31:0]);
-    if (NUM_CHANNELS > 32) write_reg(CH_EN_HI, channels[63:32]);
-    write_reg(MODE, mode_value(1'b1, edge_mode));
-    write_reg(APPLY, 32'd1);
-    write_reg(TRIG_LAT, 32'(latency));
-    write_reg(TRIG_WIN, 32'(window));
+    env.write_reg(CH_EN_LO, channels[31:0]);
+    if (NUM_CHANNELS > 32) env.write_reg(CH_EN_HI, channels[63:32]);
+    env.write_reg(MODE, mode_value(1'b1, edge_mode, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    env.write_reg(TRIG_LAT, 32'(latency));
+    env.write_reg(TRIG_WIN, 32'(window));
   endtask
 
-  task automatic wait_count(longint target);
-    while (count < target) @(negedge clk);
-  endtask
-
-  function automatic longint frame_start(longint frame);
-    return frame * FRAME;
-  endfunction
-
-  task automatic hits(logic [63:0] channels, longint first_cycle, longint last_cycle, real rate_mhz);
+  task automatic hits(logic [63:0] channels, longint first_cycle, longint last_cycle,
+                      real rate_mhz);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (channels[channel]) begin
-        void'(gen.poisson(channel, first_cycle, last_cycle, rate_mhz, 1000.0, 20000.0));
+        void'(env.gen.poisson(channel, first_cycle, last_cycle, rate_mhz, 1000.0, 20000.0));
       end
     end
   endtask
@@ -228,8 +90,8 @@ module tb_tdc_trig #(
   task automatic hits_around(longint cycle);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int side = -4; side <= 4; side += 4) begin
-        void'(gen.pulse_at_code(channel, cycle + side + channel % 2, 20 + (29 * channel) % 250,
-                                  1200.0));
+        void'(env.gen.pulse_at_code(channel, cycle + side + channel % 2, 20 + (29 * channel) % 250,
+                                    1200.0));
       end
     end
   endtask
@@ -239,21 +101,21 @@ module tb_tdc_trig #(
   // of that cycle.
   task automatic fire(int high_cycles, int low_cycles);
     int phase = $urandom_range(CLOCK_PERIOD - 100, 20);
-    @(posedge clk);
+    @(posedge env.clk);
     #(phase);
-    trigger = 1'b1;
-    if (rst_n) begin
-      void'(model.add_trigger(count));
+    env.trigger = 1'b1;
+    if (env.rst_n) begin
+      void'(env.model.add_trigger(env.count));
       triggers_fired++;
     end
     #(high_cycles * CLOCK_PERIOD);
-    trigger = 1'b0;
+    env.trigger = 1'b0;
     #(low_cycles * CLOCK_PERIOD);
   endtask
 
   task automatic trigger_train(cycle_list_t cycles, int high_cycles, int low_cycles);
     foreach (cycles[i]) begin
-      wait_count(cycles[i] - 1);
+      env.wait_count(cycles[i] - 1);
       fire(high_cycles, low_cycles);
     end
   endtask
@@ -277,24 +139,25 @@ module tb_tdc_trig #(
 
   function automatic int events_received();
     int total = 0;
-    foreach (stream.frames[i]) begin
-      if (stream.frames[i].epoch == stream.epoch && stream.frames[i].is_event) total++;
+    foreach (env.stream.frames[i]) begin
+      if (env.stream.frames[i].epoch == env.stream.epoch && env.stream.frames[i].is_event) total++;
     end
     return total;
   endfunction
 
   function automatic int triggered_fired();
     int total = 0;
-    foreach (model.triggers[i]) begin
-      if (model.triggers[i].epoch == model.epoch && model.triggers[i].triggered) total++;
+    foreach (env.model.triggers[i]) begin
+      if (env.model.triggers[i].epoch == env.model.epoch && env.model.triggers[i].triggered)
+        total++;
     end
     return total;
   endfunction
 
   function automatic bit event_received(longint number);
-    foreach (stream.frames[i]) begin
-      if (stream.frames[i].epoch == stream.epoch && stream.frames[i].is_event &&
-          longint'(stream.frames[i].number) == number) begin
+    foreach (env.stream.frames[i]) begin
+      if (env.stream.frames[i].epoch == env.stream.epoch && env.stream.frames[i].is_event &&
+          longint'(env.stream.frames[i].number) == number) begin
         return 1'b1;
       end
     end
@@ -303,10 +166,10 @@ module tb_tdc_trig #(
 
   task automatic wait_frame_received(longint frame);
     forever begin
-      @(negedge clk);
-      stream.poll();
-      if (stream.frames.size() > 0 && stream.frames[$].epoch == stream.epoch &&
-          !stream.frames[$].is_event && stream.frames[$].number >= frame) begin
+      @(negedge env.clk);
+      env.stream.poll();
+      if (env.stream.frames.size() > 0 && env.stream.frames[$].epoch == env.stream.epoch &&
+          !env.stream.frames[$].is_event && env.stream.frames[$].number >= frame) begin
         break;
       end
     end
@@ -316,20 +179,20 @@ module tb_tdc_trig #(
   // dropped
   task automatic drain_events(longint limit);
     logic [31:0] lost;
-    longint started = count;
+    longint started = env.count;
     forever begin
-      repeat (256) @(negedge clk);
-      stream.poll();
-      read_reg(TRIG_LOST, lost);
+      repeat (256) @(negedge env.clk);
+      env.stream.poll();
+      env.read_reg(TRIG_LOST, lost);
       if (events_received() + int'(lost) >= triggered_fired()) break;
-      if (count - started > limit) begin
-        fail($sformatf(
-             "%0d events and %0d dropped of %0d triggers after %0d cycles",
-             events_received(),
-             lost,
-             triggered_fired(),
-             limit
-             ));
+      if (env.count - started > limit) begin
+        env.fail($sformatf(
+                 "%0d events and %0d dropped of %0d triggers after %0d cycles",
+                 events_received(),
+                 lost,
+                 triggered_fired(),
+                 limit
+                 ));
         break;
       end
     end
@@ -342,15 +205,15 @@ module tb_tdc_trig #(
     longint started;
     drain_events(limit);
     fire(2, 2);
-    final_trigger = model.triggers[$];
-    started = count;
+    final_trigger = env.model.triggers[$];
+    started = env.count;
     while (!event_received(
         final_trigger.number
     )) begin
-      @(negedge clk);
-      stream.poll();
-      if (count - started > limit) begin
-        fail($sformatf("event %0d of the last trigger not received", final_trigger.number));
+      @(negedge env.clk);
+      env.stream.poll();
+      if (env.count - started > limit) begin
+        env.fail($sformatf("event %0d of the last trigger not received", final_trigger.number));
         break;
       end
     end
@@ -358,10 +221,10 @@ module tb_tdc_trig #(
 
   // FINAL CHECKS
   function automatic void note_trailers();
-    foreach (model.triggers[i]) begin
-      tw_trigger_event trigger_item = model.triggers[i];
-      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
-      trigger_item.trailer_count = longint'(trigger_item.received.trailer_cycle) - sink_offset;
+    foreach (env.model.triggers[i]) begin
+      tw_trigger_event trigger_item = env.model.triggers[i];
+      if (trigger_item.epoch != env.model.epoch || trigger_item.received == null) continue;
+      trigger_item.trailer_count = longint'(trigger_item.received.trailer_cycle) - env.sink_offset;
     end
   endfunction
 
@@ -369,19 +232,19 @@ module tb_tdc_trig #(
   function automatic void check_frames_sent();
     bit seen[longint];
     longint last = -1;
-    foreach (stream.frames[i]) begin
-      tw_frame frame = stream.frames[i];
+    foreach (env.stream.frames[i]) begin
+      tw_frame frame = env.stream.frames[i];
       longint  number = longint'(frame.number);
-      if (frame.epoch != stream.epoch || frame.is_event) continue;
+      if (frame.epoch != env.stream.epoch || frame.is_event) continue;
       seen[number] = 1'b1;
       if (number > last) last = number;
-      if (model.cfg_at(frame_start(number)).triggered) begin
-        fail($sformatf("frame %0d sent in triggered mode", number));
+      if (env.model.cfg_at(frame_start(number)).triggered) begin
+        env.fail($sformatf("frame %0d sent in triggered mode", number));
       end
     end
     for (longint number = 0; number <= last; number++) begin
-      if (!model.cfg_at(frame_start(number)).triggered && !seen.exists(number)) begin
-        fail($sformatf("triggerless frame %0d not sent", number));
+      if (!env.model.cfg_at(frame_start(number)).triggered && !seen.exists(number)) begin
+        env.fail($sformatf("triggerless frame %0d not sent", number));
       end
     end
   endfunction
@@ -391,26 +254,26 @@ module tb_tdc_trig #(
   function automatic void check_stream_order();
     longint cycle_of  [longint];
     longint last = -1;
-    foreach (model.triggers[i]) begin
-      if (model.triggers[i].epoch == model.epoch) begin
-        cycle_of[model.triggers[i].number] = model.triggers[i].cycle;
+    foreach (env.model.triggers[i]) begin
+      if (env.model.triggers[i].epoch == env.model.epoch) begin
+        cycle_of[env.model.triggers[i].number] = env.model.triggers[i].cycle;
       end
     end
-    foreach (stream.frames[i]) begin
-      tw_frame frame = stream.frames[i];
+    foreach (env.stream.frames[i]) begin
+      tw_frame frame = env.stream.frames[i];
       longint  key;
-      if (frame.epoch != stream.epoch) continue;
+      if (frame.epoch != env.stream.epoch) continue;
       if (!frame.is_event) key = frame_start(longint'(frame.number));
       else if (cycle_of.exists(longint'(frame.number))) key = cycle_of[longint'(frame.number)];
       else continue;
       if (key < last) begin
-        fail($sformatf(
-             "%s %0d (from cycle %0d) sent after one from cycle %0d",
-             frame.is_event ? "event" : "frame",
-             frame.number,
-             key,
-             last
-             ));
+        env.fail($sformatf(
+                 "%s %0d (from cycle %0d) sent after one from cycle %0d",
+                 frame.is_event ? "event" : "frame",
+                 frame.number,
+                 key,
+                 last
+                 ));
       end
       last = key;
     end
@@ -421,24 +284,24 @@ module tb_tdc_trig #(
   // least until its window end, and no longer than until every group has
   // read its window after its trailer.
   function automatic void check_drops();
-    foreach (model.triggers[i]) begin
-      tw_trigger_event later = model.triggers[i];
+    foreach (env.model.triggers[i]) begin
+      tw_trigger_event later = env.model.triggers[i];
       int surely_open = 0;
       int maybe_open = 0;
-      if (later.epoch != model.epoch || !later.triggered) continue;
-      foreach (model.triggers[j]) begin
-        tw_trigger_event earlier = model.triggers[j];
-        if (earlier.epoch != model.epoch || earlier.number >= later.number) continue;
+      if (later.epoch != env.model.epoch || !later.triggered) continue;
+      foreach (env.model.triggers[j]) begin
+        tw_trigger_event earlier = env.model.triggers[j];
+        if (earlier.epoch != env.model.epoch || earlier.number >= later.number) continue;
         if (!earlier.triggered || earlier.received == null) continue;
         if (earlier.stop > later.cycle + SYNC_BOUND) surely_open++;
         if (earlier.trailer_count + READ_SLACK >= later.cycle) maybe_open++;
       end
       if (later.received == null && maybe_open < TRIGGER_FIFO) begin
-        fail($sformatf(
-             "%s dropped with at most %0d earlier events open", later.describe(), maybe_open));
+        env.fail($sformatf(
+                 "%s dropped with at most %0d earlier events open", later.describe(), maybe_open));
       end
       if (later.received != null && surely_open >= TRIGGER_FIFO) begin
-        fail($sformatf("%s kept with %0d earlier events open", later.describe(), surely_open));
+        env.fail($sformatf("%s kept with %0d earlier events open", later.describe(), surely_open));
       end
     end
   endfunction
@@ -451,14 +314,14 @@ module tb_tdc_trig #(
   // it.
   function automatic void check_close_bound();
     longint previous = 0;
-    foreach (model.triggers[i]) begin
-      tw_trigger_event trigger_item = model.triggers[i];
+    foreach (env.model.triggers[i]) begin
+      tw_trigger_event trigger_item = env.model.triggers[i];
       longint window_end;
       longint bound;
       longint latest;
       int window;
-      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
-      window = model.cfg_at(trigger_item.cycle).trig_win;
+      if (trigger_item.epoch != env.model.epoch || trigger_item.received == null) continue;
+      window = env.model.cfg_at(trigger_item.cycle).trig_win;
       window_end = trigger_item.start + window;
       if (trigger_item.stop > window_end) window_end = trigger_item.stop;
       bound = trigger_item.cycle;
@@ -472,12 +335,12 @@ module tb_tdc_trig #(
       end
       latest += TRAILER_SLACK;
       if (trigger_item.trailer_count > latest) begin
-        fail($sformatf(
-             "%s: trailer at %0d, after its close bound %0d",
-             trigger_item.describe(),
-             trigger_item.trailer_count,
-             latest
-             ));
+        env.fail($sformatf(
+                 "%s: trailer at %0d, after its close bound %0d",
+                 trigger_item.describe(),
+                 trigger_item.trailer_count,
+                 latest
+                 ));
       end
       previous = (trigger_item.trailer_count < bound) ? trigger_item.trailer_count : bound;
     end
@@ -488,8 +351,8 @@ module tb_tdc_trig #(
   function automatic longint words_queued(int last, longint cycle);
     longint words = 0;
     for (int i = 0; i <= last; i++) begin
-      tw_trigger_event trigger_item = model.triggers[i];
-      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
+      tw_trigger_event trigger_item = env.model.triggers[i];
+      if (trigger_item.epoch != env.model.epoch || trigger_item.received == null) continue;
       if (trigger_item.trailer_count >= cycle) words += trigger_item.received.hits.size() + 2;
     end
     return words;
@@ -498,14 +361,14 @@ module tb_tdc_trig #(
   function automatic void report_loss(int lost);
     int taken = 0;
     int unmatched = 0;
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == model.epoch && model.hits[i].triggered) taken++;
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == env.model.epoch && env.model.hits[i].triggered) taken++;
     end
-    foreach (board.unmatched_of[channel]) unmatched += board.unmatched_of[channel];
+    foreach (env.board.unmatched_of[channel]) unmatched += env.board.unmatched_of[channel];
     $display(
         "RESULT triggered hits %0d, %0d of them in some window, %0d lost (%.2e), %0d of %0d hit and event pairs not sent",
         taken, taken - unmatched, lost, taken > 0 ? real'(lost) / real'(taken) : 0.0,
-        board.event_missing, board.event_matched + board.event_missing);
+        env.board.event_missing, env.board.event_matched + env.board.event_missing);
   endfunction
 
   // Output time of each event on the port, from its header to its trailer
@@ -514,10 +377,10 @@ module tb_tdc_trig #(
     longint longest = 0;
     int events = 0;
     int words = 0;
-    foreach (model.triggers[i]) begin
-      tw_frame received = model.triggers[i].received;
-      longint cycles;
-      if (model.triggers[i].epoch != model.epoch || received == null) continue;
+    foreach (env.model.triggers[i]) begin
+      tw_frame received = env.model.triggers[i].received;
+      longint  cycles;
+      if (env.model.triggers[i].epoch != env.model.epoch || received == null) continue;
       cycles = longint'(received.trailer_cycle - received.header_cycle);
       total += cycles;
       words += received.hits.size();
@@ -535,67 +398,66 @@ module tb_tdc_trig #(
     int trailer_sum = 0;
     int dropped = 0;
     int cut_events = 0;
-    stream.poll();
-    board.check(first_epoch, model.epoch);
-    board.check_events(first_epoch, model.epoch);
+    env.stream.poll();
+    env.board.check(first_epoch, env.model.epoch);
+    env.board.check_events(first_epoch, env.model.epoch);
     note_trailers();
     check_frames_sent();
     check_stream_order();
     check_drops();
     if (check_close) check_close_bound();
-    foreach (board.dropped[i]) begin
-      if (board.dropped[i].epoch == model.epoch) dropped++;
+    foreach (env.board.dropped[i]) begin
+      if (env.board.dropped[i].epoch == env.model.epoch) dropped++;
     end
-    foreach (model.triggers[i]) begin
-      if (model.triggers[i].received != null && model.triggers[i].cut) cut_events++;
+    foreach (env.model.triggers[i]) begin
+      if (env.model.triggers[i].received != null && env.model.triggers[i].cut) cut_events++;
     end
 
     // TRIGGER COUNTERS
-    read_reg(TRIG_COUNT, value);
+    env.read_reg(TRIG_COUNT, value);
     if (longint'(value) != triggers_fired) begin
-      fail($sformatf("TRIG_COUNT reads %0d, %0d triggers sent", value, triggers_fired));
+      env.fail($sformatf("TRIG_COUNT reads %0d, %0d triggers sent", value, triggers_fired));
     end
-    read_reg(TRIG_LOST, value);
+    env.read_reg(TRIG_LOST, value);
     if (int'(value) != dropped) begin
-      fail($sformatf("TRIG_LOST reads %0d, %0d events not received", value, dropped));
+      env.fail($sformatf("TRIG_LOST reads %0d, %0d events not received", value, dropped));
     end
 
     // LOST HITS
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      int least = board.missing_hits_of[channel] + board.missing_of[channel];
-      int most = board.missing_pairs_of[channel] + board.unmatched_of[channel] +
-          board.missing_of[channel];
-      read_reg(STAT_LOST + 12'(4 * channel), value);
+      int least = env.board.missing_hits_of[channel] + env.board.missing_of[channel];
+      int most = env.board.missing_pairs_of[channel] + env.board.unmatched_of[channel] +
+          env.board.missing_of[channel];
+      env.read_reg(STAT_LOST + 12'(4 * channel), value);
       stat_sum += int'(value);
-      if (lossless && value != 0) fail($sformatf("STAT_LOST[%0d] reads %0d", channel, value));
+      if (lossless && value != 0) env.fail($sformatf("STAT_LOST[%0d] reads %0d", channel, value));
       if (int'(value) < least || int'(value) > most) begin
-        fail($sformatf(
-             "STAT_LOST[%0d] reads %0d, outside %0d to %0d from the missing hits",
-             channel,
-             value,
-             least,
-             most
-             ));
+        env.fail($sformatf(
+                 "STAT_LOST[%0d] reads %0d, outside %0d to %0d from the missing hits",
+                 channel,
+                 value,
+                 least,
+                 most
+                 ));
       end
     end
-    foreach (stream.frames[i]) begin
-      if (stream.frames[i].epoch == stream.epoch) trailer_sum += stream.frames[i].lost_count;
+    foreach (env.stream.frames[i]) begin
+      if (env.stream.frames[i].epoch == env.stream.epoch)
+        trailer_sum += env.stream.frames[i].lost_count;
     end
     if (trailer_sum != stat_sum) begin
-      fail($sformatf("trailers count %0d lost hits, STAT_LOST %0d", trailer_sum, stat_sum));
+      env.fail($sformatf("trailers count %0d lost hits, STAT_LOST %0d", trailer_sum, stat_sum));
     end
 
     $display(
         "RESULT test=%s triggers=%0d events=%0d cut=%0d dropped=%0d event_hits=%0d missing_pairs=%0d stat_lost=%0d frame_hits=%0d",
-        test_name, triggers_fired, board.events_checked, cut_events, dropped, board.event_matched,
-        board.event_missing, stat_sum, board.matched);
+        test_name, triggers_fired, env.board.events_checked, cut_events, dropped,
+        env.board.event_matched, env.board.event_missing, stat_sum, env.board.matched);
     report_loss(stat_sum);
     report_read_cycles();
-    if (board.events_checked == 0 || board.event_matched == 0) fail("no event hit was checked");
-    errors += board.errors + stream.errors + sink.errors;
-    if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
-    $display("TB PASS");
-    $finish;
+    if (env.board.events_checked == 0 || env.board.event_matched == 0)
+      env.fail("no event hit was checked");
+    env.conclude(test_name);
   endtask
 
   // TESTS
@@ -604,32 +466,32 @@ module tb_tdc_trig #(
   // shorter than one table's 2^16 codes, so every hit is RAW.
   task automatic test_bringup();
     logic [31:0] value;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent   = 90;
-    write_reg(CH_EN_LO, 32'h0000_000F);
-    write_reg(MODE, mode_value(1'b1, 1));
-    write_reg(APPLY, 32'd1);
-    write_reg(TRIG_LAT, 32'd5750);
-    write_reg(TRIG_WIN, 32'd575);
-    write_reg(CAL_CTRL, 32'h0000_1000);
-    write_reg(PWR_CTRL, 32'h0000_4001);
-    read_reg(STAT_LOST + 12'(4 * 5), value);
-    if (value != 0) fail($sformatf("STAT_LOST[5] reads %0d after the script", value));
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 90;
+    env.write_reg(CH_EN_LO, 32'h0000_000F);
+    env.write_reg(MODE, mode_value(1'b1, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    env.write_reg(TRIG_LAT, 32'd5750);
+    env.write_reg(TRIG_WIN, 32'd575);
+    env.write_reg(CAL_CTRL, 32'h0000_1000);
+    env.write_reg(PWR_CTRL, 32'h0000_4001);
+    env.read_reg(STAT_LOST + 12'(4 * 5), value);
+    if (value != 0) env.fail($sformatf("STAT_LOST[5] reads %0d after the script", value));
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7), 4.0);
     start_triggers(random_times(frame_start(1) + 200, frame_start(7), 300, 2500));
-    wait_count(frame_start(7) + 7000);
+    env.wait_count(frame_start(7) + 7000);
     last_event(40000);
     finish(1'b1);
   endtask
 
   // Every channel of the group at 4 MHz, at the lossless limit of R11
   task automatic test_group_limit();
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent   = 90;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 90;
     setup(ALL_CHANNELS, 0, 5750, 575);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(8), 4.0);
     start_triggers(random_times(frame_start(2) + 1700, frame_start(8), 200, 3000));
-    wait_count(frame_start(8) + 7000);
+    env.wait_count(frame_start(8) + 7000);
     last_event(40000);
     finish(1'b1);
   endtask
@@ -639,12 +501,12 @@ module tb_tdc_trig #(
   task automatic test_overlap();
     int edge_mode = 1;
     void'($value$plusargs("EDGES=%d", edge_mode));
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent   = 80;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 80;
     setup(ALL_CHANNELS, edge_mode, 1500, 1000);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(5), 2.0);
     start_triggers(random_times(frame_start(1) + 1600, frame_start(5), 50, 600));
-    wait_count(frame_start(5) + 2000);
+    env.wait_count(frame_start(5) + 2000);
     last_event(40000);
     finish(1'b1);
   endtask
@@ -654,15 +516,15 @@ module tb_tdc_trig #(
   // span the buffer must hold, so at 4 MHz hits may be lost and must be
   // counted, while at 2 MHz every matched hit is sent in each event.
   task automatic test_burst(real rate_mhz, bit lossless);
-    board.expect_no_loss = lossless;
+    env.board.expect_no_loss = lossless;
     check_close = 1'b1;
     setup(ALL_CHANNELS, 0, 5750, 575);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7), rate_mhz);
-    wait_count(frame_start(3) + 100);
+    env.wait_count(frame_start(3) + 100);
     repeat (16) fire(2, 2);
-    wait_count(frame_start(5) + 1000);
+    env.wait_count(frame_start(5) + 1000);
     repeat (16) fire(2 + $urandom_range(3), 2 + $urandom_range(3));
-    wait_count(frame_start(7) + 2000);
+    env.wait_count(frame_start(7) + 2000);
     last_event(60000);
     finish(lossless);
   endtask
@@ -671,9 +533,9 @@ module tb_tdc_trig #(
   // change and by a change to triggerless mode after their trigger (R20)
   task automatic test_late_end();
     cycle_list_t cycles;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
-    stream.frame_gaps = 1'b1;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent = 90;
+    env.stream.frame_gaps = 1'b1;
     setup(ALL_CHANNELS, 1, 300, 2000);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(8) - 50, 2.0);
     for (longint frame = 3; frame <= 5; frame++) hits_around(frame_start(frame));
@@ -687,11 +549,11 @@ module tb_tdc_trig #(
     cycles.push_back(frame_start(5) - 10);
     cycles.push_back(frame_start(5) + 200);
     start_triggers(cycles);
-    wait_count(frame_start(2) + 500);
-    write_reg(TRIG_LAT, 32'd200);
-    wait_count(frame_start(4) + 500);
-    write_reg(MODE, mode_value(1'b0, 1));
-    write_reg(APPLY, 32'd1);
+    env.wait_count(frame_start(2) + 500);
+    env.write_reg(TRIG_LAT, 32'd200);
+    env.wait_count(frame_start(4) + 500);
+    env.write_reg(MODE, mode_value(1'b0, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
     wait_frame_received(7);
     finish(1'b1);
   endtask
@@ -701,54 +563,54 @@ module tb_tdc_trig #(
   task automatic test_burst_drop();
     logic [31:0] value;
     longint drop_number;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     check_close = 1'b1;
-    write_reg(IRQ_ENABLE, 32'(1 << IRQ_TRIG_LOST));
+    env.write_reg(IRQ_ENABLE, 32'(1 << IRQ_TRIG_LOST));
     setup(ALL_CHANNELS, 0, 100, 2000);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(5), 4.0);
 
-    wait_count(frame_start(2) + 1000);
+    env.wait_count(frame_start(2) + 1000);
     repeat (16) fire(2, 2);
-    if (irq !== 1'b0) fail("interrupt before any trigger was dropped");
+    if (env.irq !== 1'b0) env.fail("interrupt before any trigger was dropped");
     fire(2, 2);
-    drop_number = model.triggers[$].number;
-    repeat (20) @(negedge clk);
-    if (irq !== 1'b1) fail("no interrupt after the seventeenth trigger");
-    read_reg(IRQ_STATUS, value);
-    if (!value[IRQ_TRIG_LOST]) fail($sformatf("IRQ_STATUS %0h after a dropped trigger", value));
-    write_reg(IRQ_STATUS, 32'(1 << IRQ_TRIG_LOST));
-    repeat (4) @(negedge clk);
-    if (irq !== 1'b0) fail("interrupt still set after its status was cleared");
+    drop_number = env.model.triggers[$].number;
+    repeat (20) @(negedge env.clk);
+    if (env.irq !== 1'b1) env.fail("no interrupt after the seventeenth trigger");
+    env.read_reg(IRQ_STATUS, value);
+    if (!value[IRQ_TRIG_LOST]) env.fail($sformatf("IRQ_STATUS %0h after a dropped trigger", value));
+    env.write_reg(IRQ_STATUS, 32'(1 << IRQ_TRIG_LOST));
+    repeat (4) @(negedge env.clk);
+    if (env.irq !== 1'b0) env.fail("interrupt still set after its status was cleared");
 
     // Later triggers carry on after the gap
-    wait_count(frame_start(3) + 3000);
+    env.wait_count(frame_start(3) + 3000);
     fire(2, 2);
-    wait_count(frame_start(3) + 3400);
+    env.wait_count(frame_start(3) + 3400);
     fire(3, 5);
-    wait_count(frame_start(5) + 2000);
+    env.wait_count(frame_start(5) + 2000);
     last_event(60000);
-    if (event_received(drop_number)) fail($sformatf("event %0d was not dropped", drop_number));
+    if (event_received(drop_number)) env.fail($sformatf("event %0d was not dropped", drop_number));
     finish(1'b1);
   endtask
 
   // TRIG_LAT and TRIG_WIN at their limits, written with every bit set
   task automatic test_limits();
     logic [31:0] value;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent   = 90;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 90;
     setup(ALL_CHANNELS, 1, 0, 0);
-    write_reg(TRIG_LAT, 32'hFFFF_FFFF);
-    write_reg(TRIG_WIN, 32'hFFFF_FFFF);
-    read_reg(TRIG_LAT, value);
-    if (value != 32'd8191) fail($sformatf("TRIG_LAT reads %0d", value));
-    read_reg(TRIG_WIN, value);
-    if (value != 32'd4095) fail($sformatf("TRIG_WIN reads %0d", value));
+    env.write_reg(TRIG_LAT, 32'hFFFF_FFFF);
+    env.write_reg(TRIG_WIN, 32'hFFFF_FFFF);
+    env.read_reg(TRIG_LAT, value);
+    if (value != 32'd8191) env.fail($sformatf("TRIG_LAT reads %0d", value));
+    env.read_reg(TRIG_WIN, value);
+    if (value != 32'd4095) env.fail($sformatf("TRIG_WIN reads %0d", value));
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(9), 0.8);
     start_triggers(random_times(frame_start(1) + 6000, frame_start(9), 1000, 6000));
-    wait_count(frame_start(9) + 1000);
+    env.wait_count(frame_start(9) + 1000);
     drain_events(60000);
-    write_reg(TRIG_WIN, 32'd0);
-    wait_count(frame_start(11) + 100);
+    env.write_reg(TRIG_WIN, 32'd0);
+    env.wait_count(frame_start(11) + 100);
     fire(2, 2);
     last_event(60000);
     finish(1'b1);
@@ -757,8 +619,8 @@ module tb_tdc_trig #(
   // Windows longer than the latency, across frame boundaries
   task automatic test_frame_cross();
     cycle_list_t cycles;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent   = 85;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 85;
     setup(ALL_CHANNELS, 1, 300, 800);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(6), 2.0);
     for (longint frame = 2; frame <= 5; frame++) begin
@@ -768,7 +630,7 @@ module tb_tdc_trig #(
       cycles.push_back(frame_start(frame) + 1500 + longint'($urandom_range(1000)));
     end
     start_triggers(cycles);
-    wait_count(frame_start(6) + 1000);
+    env.wait_count(frame_start(6) + 1000);
     last_event(40000);
     finish(1'b1);
   endtask
@@ -776,14 +638,14 @@ module tb_tdc_trig #(
   // Windows across the 20-bit stamp wrap, 256 frames after reset
   task automatic test_stamp_wrap();
     cycle_list_t cycles;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
-    max_cycles = 1200000;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent = 90;
+    env.max_cycles = 1200000;
     fast_quiet = 1'b1;
     setup(ALL_CHANNELS, 1, 2000, 1500);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(3), 2.0);
     start_triggers(random_times(frame_start(1) + 2100, frame_start(3), 300, 1500));
-    wait_count(STAMP_SPAN - 9000);
+    env.wait_count(STAMP_SPAN - 9000);
     hits(ALL_CHANNELS, STAMP_SPAN - 6000, STAMP_SPAN + 6000, 3.0);
     hits_around(STAMP_SPAN);
     cycles = '{
@@ -796,7 +658,7 @@ module tb_tdc_trig #(
         STAMP_SPAN + 5000
     };
     trigger_train(cycles, 2, 2);
-    wait_count(STAMP_SPAN + 7000);
+    env.wait_count(STAMP_SPAN + 7000);
     last_event(40000);
     finish(1'b1);
   endtask
@@ -819,53 +681,53 @@ module tb_tdc_trig #(
     release_count = stall_start + stall_cycles;
     recovered = release_count + 2000 + 3500 + 3000;
     last_cycle = (release_count / FRAME + 6) * FRAME;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     setup(ALL_CHANNELS, 0, 2000, 1500);
     hits(ALL_CHANNELS, frame_start(1) + 50, last_cycle, 6.0);
     start_triggers(random_times(frame_start(1) + 2100, last_cycle, 800, 2000));
-    wait_count(stall_start);
-    sink.stall(int'(stall_cycles));
-    wait_count(last_cycle + 4000);
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle < recovered) begin
-        model.hits[i].may_lose = 1'b1;
+    env.wait_count(stall_start);
+    env.sink.stall(int'(stall_cycles));
+    env.wait_count(last_cycle + 4000);
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == env.model.epoch && env.model.hits[i].cycle < recovered) begin
+        env.model.hits[i].may_lose = 1'b1;
       end
-      if (model.hits[i].cycle >= stall_start && model.hits[i].cycle < release_count) begin
+      if (env.model.hits[i].cycle >= stall_start && env.model.hits[i].cycle < release_count) begin
         stall_arrivals++;
       end
     end
     last_event(80000);
-    stream.poll();
-    board.link_events(first_epoch, model.epoch);
+    env.stream.poll();
+    env.board.link_events(first_epoch, env.model.epoch);
     note_trailers();
 
     // Events whose deadline bound passed during the stall closed then. Those
     // sent wholly after it began can only hold the words that were already
     // between the merger and the port.
-    foreach (model.triggers[i]) begin
-      tw_trigger_event trigger_item = model.triggers[i];
+    foreach (env.model.triggers[i]) begin
+      tw_trigger_event trigger_item = env.model.triggers[i];
       int window;
-      if (trigger_item.epoch != model.epoch || trigger_item.received == null) continue;
+      if (trigger_item.epoch != env.model.epoch || trigger_item.received == null) continue;
       if (trigger_item.trailer_count < stall_start) begin
         bound = trigger_item.trailer_count;
         continue;
       end
-      window = model.cfg_at(trigger_item.cycle).trig_win;
+      window = env.model.cfg_at(trigger_item.cycle).trig_win;
       if (trigger_item.cycle > bound) bound = trigger_item.cycle;
       if (trigger_item.start + window > bound) bound = trigger_item.start + window;
       bound += window + EVENT_MARGIN;
       if (bound >= release_count) break;
       closed_in_stall++;
-      if (longint'(trigger_item.received.header_cycle) - sink_offset >= stall_start) begin
+      if (longint'(trigger_item.received.header_cycle) - env.sink_offset >= stall_start) begin
         late_words += trigger_item.received.hits.size();
       end
     end
     $display(
         "RESULT stall: %0d hits arrived during it, %0d events due to close in it sent %0d hit words",
         stall_arrivals, closed_in_stall, late_words);
-    if (closed_in_stall == 0) fail("no event was due to close during the stall");
+    if (closed_in_stall == 0) env.fail("no event was due to close during the stall");
     if (late_words > OUTPUT_SLACK) begin
-      fail($sformatf("%0d hit words sent in events due to close during the stall", late_words));
+      env.fail($sformatf("%0d hit words sent in events due to close during the stall", late_words));
     end
     finish(1'b0);
   endtask
@@ -874,15 +736,15 @@ module tb_tdc_trig #(
   // triggers at every boundary (R8)
   task automatic test_mode_change();
     cycle_list_t cycles;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 85;
-    stream.frame_gaps = 1'b1;
-    write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
-    if (NUM_CHANNELS > 32) write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
-    write_reg(MODE, mode_value(1'b0, 1));
-    write_reg(APPLY, 32'd1);
-    write_reg(TRIG_LAT, 32'd5750);
-    write_reg(TRIG_WIN, 32'd575);
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent = 85;
+    env.stream.frame_gaps = 1'b1;
+    env.write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
+    if (NUM_CHANNELS > 32) env.write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
+    env.write_reg(MODE, mode_value(1'b0, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    env.write_reg(TRIG_LAT, 32'd5750);
+    env.write_reg(TRIG_WIN, 32'd575);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(10) - 50, 2.0);
     for (longint frame = 2; frame <= 8; frame++) hits_around(frame_start(frame));
 
@@ -903,14 +765,14 @@ module tb_tdc_trig #(
         frame_start(7) + 3000
     };
     start_triggers(cycles);
-    wait_count(frame_start(2) + 500);
-    write_reg(MODE, mode_value(1'b1, 1));
-    write_reg(APPLY, 32'd1);
-    wait_count(frame_start(4) + 500);
-    write_reg(TRIG_LAT, 32'd1000);
-    wait_count(frame_start(6) + 500);
-    write_reg(MODE, mode_value(1'b0, 1));
-    write_reg(APPLY, 32'd1);
+    env.wait_count(frame_start(2) + 500);
+    env.write_reg(MODE, mode_value(1'b1, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    env.wait_count(frame_start(4) + 500);
+    env.write_reg(TRIG_LAT, 32'd1000);
+    env.wait_count(frame_start(6) + 500);
+    env.write_reg(MODE, mode_value(1'b0, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
     wait_frame_received(10);
     finish(1'b1);
   endtask
@@ -923,58 +785,55 @@ module tb_tdc_trig #(
     logic [31:0] value;
     logic slverr;
     longint first_cycle = -1;
-    first_epoch = model.epoch;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 90;
+    first_epoch = env.model.epoch;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent = 90;
     setup(ALL_CHANNELS, 1, 2000, 1000);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(4), 3.0);
     cycles = random_times(frame_start(1) + 2100, frame_start(3) + 600, 300, 900);
     cycles.push_back(frame_start(3) + 934);
     start_triggers(cycles);
-    wait_count(frame_start(3) + 1234);
+    env.wait_count(frame_start(3) + 1234);
 
-    @(negedge clk);
-    rst_n = 1'b0;
-    sink.active = 1'b0;
-    sink.reset();
-    repeat (8) @(negedge clk);
-    line.clear();
-    model.reset();
-    stream.reset();
-    gen.restart();
+    env.enter_reset();
+    repeat (8) @(negedge env.clk);
+    env.line.clear();
+    env.model.reset();
+    env.stream.reset();
+    env.gen.restart();
     triggers_fired = 0;
     fork
       begin
-        @(negedge clk);
-        sink.active = 1'b1;
-        rst_n = 1'b1;
+        @(negedge env.clk);
+        env.sink.active = 1'b1;
+        env.rst_n = 1'b1;
       end
-      bfm.read(ID, value, slverr);
+      env.bfm.read(ID, value, slverr);
       begin
-        @(negedge clk);
+        @(negedge env.clk);
         #($urandom_range(CLOCK_PERIOD / 2 - 100, 100));
-        trigger = 1'b1;
-        first_cycle = count;
-        void'(model.add_trigger(count));
+        env.trigger = 1'b1;
+        first_cycle = env.count;
+        void'(env.model.add_trigger(env.count));
         triggers_fired++;
         #(2 * CLOCK_PERIOD);
-        trigger = 1'b0;
+        env.trigger = 1'b0;
       end
     join
     if (value !== 32'h5457_4443 || slverr !== 1'b0) begin
-      fail($sformatf("first read after reset: ID %08h PSLVERR %b", value, slverr));
+      env.fail($sformatf("first read after reset: ID %08h PSLVERR %b", value, slverr));
     end
-    if (first_cycle != 0) fail($sformatf("trigger after reset in cycle %0d", first_cycle));
-    @(negedge clk);
-    sink_offset = longint'(sink.cycle) - count;
+    if (first_cycle != 0) env.fail($sformatf("trigger after reset in cycle %0d", first_cycle));
+    @(negedge env.clk);
+    env.sink_offset = longint'(env.sink.cycle) - env.count;
 
     setup(ALL_CHANNELS, 1, 2000, 1000);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(4), 3.0);
     start_triggers(random_times(frame_start(1) + 2100, frame_start(4), 300, 900));
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == first_epoch) model.hits[i].may_lose = 1'b1;
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == first_epoch) env.model.hits[i].may_lose = 1'b1;
     end
-    wait_count(frame_start(4) + 2000);
+    env.wait_count(frame_start(4) + 2000);
     last_event(40000);
     finish(1'b1);
   endtask
@@ -985,42 +844,42 @@ module tb_tdc_trig #(
   task automatic test_above_limit();
     logic [31:0] value;
     longint recovered = frame_start(7) + 5750 + 575 + 3000;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent   = 90;
-    write_reg(IRQ_ENABLE, 32'(1 << IRQ_HIT_LOST));
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 90;
+    env.write_reg(IRQ_ENABLE, 32'(1 << IRQ_HIT_LOST));
     setup(ALL_CHANNELS, 0, 5750, 575);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7), 8.0);
     hits(ALL_CHANNELS, frame_start(7), frame_start(11), 1.0);
     start_triggers(random_times(frame_start(2) + 1700, frame_start(11), 500, 3000));
-    wait_count(frame_start(11) + 7000);
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle < recovered) begin
-        model.hits[i].may_lose = 1'b1;
+    env.wait_count(frame_start(11) + 7000);
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == env.model.epoch && env.model.hits[i].cycle < recovered) begin
+        env.model.hits[i].may_lose = 1'b1;
       end
     end
     last_event(60000);
-    read_reg(IRQ_STATUS, value);
-    if (!value[IRQ_HIT_LOST]) fail("HIT_LOST not in IRQ_STATUS above the limit");
-    if (irq !== 1'b1) fail("no interrupt for lost hits");
+    env.read_reg(IRQ_STATUS, value);
+    if (!value[IRQ_HIT_LOST]) env.fail("HIT_LOST not in IRQ_STATUS above the limit");
+    if (env.irq !== 1'b1) env.fail("no interrupt for lost hits");
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       logic [31:0] lost;
-      read_reg(STAT_LOST + 12'(4 * channel), lost);
+      env.read_reg(STAT_LOST + 12'(4 * channel), lost);
       value = (channel == 0) ? lost : value + lost;
     end
-    if (value == 0) fail("no hit lost above the limit");
+    if (value == 0) env.fail("no hit lost above the limit");
     finish(1'b0);
   endtask
 
   function automatic void note_stall(longint first_cycle, longint cycles);
     stall_start = first_cycle;
-    stall_end = first_cycle + cycles;
+    stall_end   = first_cycle + cycles;
   endfunction
 
   // Every hit of the epoch before a cycle may be lost, if counted
   function automatic void allow_loss_before(longint cycle);
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle < cycle) begin
-        model.hits[i].may_lose = 1'b1;
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == env.model.epoch && env.model.hits[i].cycle < cycle) begin
+        env.model.hits[i].may_lose = 1'b1;
       end
     end
   endfunction
@@ -1029,7 +888,7 @@ module tb_tdc_trig #(
     total = 0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       logic [31:0] lost;
-      read_reg(STAT_LOST + 12'(4 * channel), lost);
+      env.read_reg(STAT_LOST + 12'(4 * channel), lost);
       total += int'(lost);
     end
   endtask
@@ -1040,7 +899,7 @@ module tb_tdc_trig #(
   // every slot (C1).
   task automatic test_boundary_scan();
     cycle_list_t cycles;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     check_close = 1'b1;
     setup(ALL_CHANNELS, 1, 16, 40);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(10), 4.0);
@@ -1049,7 +908,7 @@ module tb_tdc_trig #(
       cycles.push_back(slot * 128 + 16 + longint'($urandom_range(12)));
     end
     start_triggers(cycles);
-    wait_count(frame_start(10) + 200);
+    env.wait_count(frame_start(10) + 200);
     last_event(40000);
     finish(1'b1);
   endtask
@@ -1061,16 +920,16 @@ module tb_tdc_trig #(
   task automatic test_full_buffer();
     longint stall_start = frame_start(3) + 500;
     longint recovered = frame_start(6) + 5750 + 575 + 3000;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     check_close = 1'b1;
     setup(ALL_CHANNELS, 2, 5750, 575);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(6), 10.0);
     hits(ALL_CHANNELS, frame_start(6), frame_start(11), 1.0);
     start_triggers(random_times(frame_start(2) + 1700, frame_start(11), 300, 2500));
-    wait_count(stall_start);
-    sink.stall(8000);
+    env.wait_count(stall_start);
+    env.sink.stall(8000);
     note_stall(stall_start, 8000);
-    wait_count(frame_start(11) + 7000);
+    env.wait_count(frame_start(11) + 7000);
     allow_loss_before(recovered);
     last_event(60000);
     finish(1'b0);
@@ -1102,7 +961,7 @@ module tb_tdc_trig #(
     longint release_count = stall_start + 12000;
     longint recovered = release_count + 5750 + 575 + 3000;
     cycle_list_t cycles;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     check_close = 1'b1;
     setup(ALL_CHANNELS, 0, 5750, 575);
     cycles = random_times(frame_start(1) + 5800, stall_start - 2000, 800, 2500);
@@ -1110,10 +969,10 @@ module tb_tdc_trig #(
     cycles = {cycles, random_times(release_count + 2000, frame_start(10), 800, 2500)};
     hits_in_windows(cycles, 5750, 575, 4.0);
     start_triggers(cycles);
-    wait_count(stall_start);
-    sink.stall(12000);
+    env.wait_count(stall_start);
+    env.sink.stall(12000);
     note_stall(stall_start, 12000);
-    wait_count(frame_start(10) + 7000);
+    env.wait_count(frame_start(10) + 7000);
     allow_loss_before(recovered);
     last_event(60000);
     finish(1'b0);
@@ -1131,35 +990,35 @@ module tb_tdc_trig #(
     real rate_mhz = 3.0;
     void'($value$plusargs("EDGES=%d", edge_mode));
     void'($value$plusargs("RATE=%f", rate_mhz));
-    board.expect_no_loss = 1'b1;
-    stream.frame_gaps = 1'b1;
-    max_cycles = 120000;
+    env.board.expect_no_loss = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    env.max_cycles = 120000;
     setup(ALL_CHANNELS, edge_mode, 1500, 800);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(10) - 50, rate_mhz);
     trigger_train(random_times(frame_start(1) + 1600, frame_start(2) + 3000, 400, 1200), 2, 2);
-    write_reg(MODE, mode_value(1'b0, edge_mode));
-    write_reg(APPLY, 32'd1);
+    env.write_reg(MODE, mode_value(1'b0, edge_mode, 1'b0));
+    env.write_reg(APPLY, 32'd1);
 
     // Queue full at the change
-    wait_count(change - 300);
-    sink.stall(1500);
-    wait_count(change - 200);
+    env.wait_count(change - 300);
+    env.sink.stall(1500);
+    env.wait_count(change - 200);
     repeat (14) fire(2, 2);
 
     // Pulses through the idle entry
-    wait_count(change + 4);
-    while (count < change + 4000) fire(2, 2);
+    env.wait_count(change + 4);
+    while (env.count < change + 4000) fire(2, 2);
 
     // A pulse across the idle exit
-    wait_count(frame_start(5) + 100);
-    write_reg(MODE, mode_value(1'b1, edge_mode));
-    write_reg(APPLY, 32'd1);
-    wait_count(back - 600);
+    env.wait_count(frame_start(5) + 100);
+    env.write_reg(MODE, mode_value(1'b1, edge_mode, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    env.wait_count(back - 600);
     fire(1200, 2);
 
     trigger_train(random_times(back + 1600, frame_start(8) - 500, 300, 1200), 2, 2);
-    write_reg(MODE, mode_value(1'b0, edge_mode));
-    write_reg(APPLY, 32'd1);
+    env.write_reg(MODE, mode_value(1'b0, edge_mode, 1'b0));
+    env.write_reg(APPLY, 32'd1);
     wait_frame_received(10);
     finish(1'b1);
   endtask
@@ -1180,66 +1039,70 @@ module tb_tdc_trig #(
     int arrivals = 0;
     int held_most;
     int lost_seen;
-    board.expect_no_loss = 1'b1;
+    env.board.expect_no_loss = 1'b1;
     check_close = 1'b1;
     setup(ALL_CHANNELS, 0, 300, 2000);
     hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(6), 8.0);
     hits(ALL_CHANNELS, frame_start(6), frame_start(10), 1.0);
     start_triggers(random_times(frame_start(1) + 500, frame_start(10), 1000, 1500));
-    wait_count(stall_start);
-    sink.stall(10000);
+    env.wait_count(stall_start);
+    env.sink.stall(10000);
     note_stall(stall_start, 10000);
 
-    wait_count(read_start);
+    env.wait_count(read_start);
     read_lost_total(lost_seen);
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == model.epoch && model.hits[i].cycle >= stall_start &&
-          model.hits[i].cycle < read_start - 20) begin
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == env.model.epoch && env.model.hits[i].cycle >= stall_start &&
+          env.model.hits[i].cycle < read_start - 20) begin
         arrivals++;
       end
     end
     held_most = groups * BUFFER_HITS + NUM_CHANNELS * FIFO_HITS + OUTPUT_SLACK;
-    $display("RESULT late_full: %0d hits in the stall, %0d counted lost at its end, at most %0d held",
-             arrivals, lost_seen, held_most);
-    if (arrivals <= held_most) fail("the stall did not overflow the buffer");
+    $display(
+        "RESULT late_full: %0d hits in the stall, %0d counted lost at its end, at most %0d held",
+        arrivals, lost_seen, held_most);
+    if (arrivals <= held_most) env.fail("the stall did not overflow the buffer");
     if (lost_seen < arrivals - held_most) begin
-      fail($sformatf(
-           "%0d hits arrived in the stall and %0d were counted lost, at most %0d can be held",
-           arrivals,
-           lost_seen,
-           held_most
-           ));
+      env.fail($sformatf(
+               "%0d hits arrived in the stall and %0d were counted lost, at most %0d can be held",
+               arrivals,
+               lost_seen,
+               held_most
+               ));
     end
 
-    wait_count(frame_start(10) + 3000);
+    env.wait_count(frame_start(10) + 3000);
     allow_loss_before(recovered);
     last_event(60000);
     finish(1'b0);
   endtask
 
   // Windows at the largest TRIG_LAT and TRIG_WIN, cut at the boundary where
-  // triggered readout starts and read thousands of cycles after it. With
-  // +STALL_CYCLES=N the stream stalls from just before the second trigger,
-  // and with +RATE=4 the buffer is full by then, so hits may be lost but
-  // must be counted.
+  // triggered readout starts and read thousands of cycles after it, in LEAD
+  // mode at 2 MHz, inside the lossless limit. With +STALL_CYCLES=N the
+  // stream stalls from just before the second trigger. With +RATE=4 the
+  // buffer is full by then, so hits may be lost but must be counted, and
+  // the rate drops to 1 MHz from frame 4 so that every loss is reported in
+  // an event trailer.
   task automatic test_cut_late();
     cycle_list_t cycles;
     int stall_cycles = 0;
     real rate_mhz = 2.0;
     void'($value$plusargs("STALL_CYCLES=%d", stall_cycles));
     void'($value$plusargs("RATE=%f", rate_mhz));
-    board.expect_no_loss = 1'b1;
-    stream.frame_gaps = 1'b1;
-    write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
-    if (NUM_CHANNELS > 32) write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
-    write_reg(MODE, mode_value(1'b0, 1));
-    write_reg(APPLY, 32'd1);
-    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(7) - 50, rate_mhz);
-    wait_count(frame_start(1) + 500);
-    write_reg(TRIG_LAT, 32'd8191);
-    write_reg(TRIG_WIN, 32'd4095);
-    write_reg(MODE, mode_value(1'b1, 1));
-    write_reg(APPLY, 32'd1);
+    env.board.expect_no_loss = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    env.write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
+    if (NUM_CHANNELS > 32) env.write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
+    env.write_reg(MODE, mode_value(1'b0, 0, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(4), rate_mhz);
+    hits(ALL_CHANNELS, frame_start(4), frame_start(7) - 50, rate_mhz > 2.0 ? 1.0 : rate_mhz);
+    env.wait_count(frame_start(1) + 500);
+    env.write_reg(TRIG_LAT, 32'd8191);
+    env.write_reg(TRIG_WIN, 32'd4095);
+    env.write_reg(MODE, mode_value(1'b1, 0, 1'b0));
+    env.write_reg(APPLY, 32'd1);
     cycles = '{
         frame_start(2) + 2000,
         frame_start(2) + 6700,
@@ -1250,16 +1113,16 @@ module tb_tdc_trig #(
     };
     start_triggers(cycles);
     if (stall_cycles > 0) begin
-      wait_count(frame_start(2) + 6500);
-      sink.stall(stall_cycles);
+      env.wait_count(frame_start(2) + 6500);
+      env.sink.stall(stall_cycles);
       note_stall(frame_start(2) + 6500, stall_cycles);
     end
-    wait_count(frame_start(5) + 3000);
-    write_reg(MODE, mode_value(1'b0, 1));
-    write_reg(APPLY, 32'd1);
+    env.wait_count(frame_start(5) + 3000);
+    env.write_reg(MODE, mode_value(1'b0, 0, 1'b0));
+    env.write_reg(APPLY, 32'd1);
     wait_frame_received(7);
-    if (rate_mhz > 3.0) allow_loss_before(frame_start(5));
-    finish(rate_mhz <= 3.0);
+    if (rate_mhz > 2.0) allow_loss_before(frame_start(5));
+    finish(rate_mhz <= 2.0);
   endtask
 
   task automatic run_test(string name);
@@ -1291,21 +1154,10 @@ module tb_tdc_trig #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";
-    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    bfm = new(apb);
-    sink = new(axis);
-    stream = new(sink);
-    line = new(NUM_CHANNELS, NUM_TAPS);
-    model = new(NUM_CHANNELS);
-    board = new(model, stream);
-    gen = new(line);
-    if (!stream.crc_selftest()) fail("CRC self-test");
-    fork
-      sink.run();
-      stream.run();
-    join_none
+    env.max_cycles = 200000;
+    env.build();
     reset_block(5);
-    first_epoch = model.epoch;
+    first_epoch = env.model.epoch;
     run_test(test_name);
   end
 
