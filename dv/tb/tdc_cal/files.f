@@ -7,4 +7,6 @@ dv/env/tw_axis_if.sv
 dv/env/tw_tdc_harness.sv
 dv/env/tw_env_pkg.sv
 dv/env/tw_model_pkg.sv
+dv/env/tw_top_pkg.sv
+dv/env/tw_tdc_env.sv
 dv/tb/tdc_cal/tb_tdc_cal.sv

@@ -3,22 +3,10 @@ module tb_tdc_cal;
 
   import tw_env_pkg::*;
   import tw_model_pkg::*;
+  import tw_top_pkg::*;
 
   localparam int NUM_CHANNELS = 8;
   localparam int NUM_TAPS = 384;
-  localparam longint FRAME = 4096;
-  localparam real PERIOD_PS = 1739.0;
-
-  // REGISTER OFFSETS
-  localparam logic [11:0] CH_EN_LO = 12'h010;
-  localparam logic [11:0] MODE = 12'h018;
-  localparam logic [11:0] APPLY = 12'h024;
-  localparam logic [11:0] CAL_CTRL = 12'h038;
-  localparam logic [11:0] CAL_TIMEOUT = 12'h03C;
-  localparam logic [11:0] CAL_STAT = 12'h058;
-  localparam logic [11:0] ENC_ERR = 12'h064;
-  localparam logic [11:0] IRQ_STATUS = 12'h070;
-  localparam logic [11:0] IRQ_ENABLE = 12'h074;
 
   localparam int TABLE_SWAP = 3;  // IRQ_STATUS bit
   localparam int CONTINUOUS = 0;
@@ -29,53 +17,13 @@ module tb_tdc_cal;
   localparam int STATE_COLLECT = 2;
   localparam int STATE_BUILD = 3;
 
-  // CLOCK, RESET AND BLOCK UNDER TEST
-  logic clk;
-  logic rst_n = 1'b0;
-  longint count;
-  longint max_cycles = 600000;
-  logic test_mode = 1'b0;
-  logic trigger = 1'b0;
-
-  tw_apb_if apb (.clk(clk));
-  tw_axis_if axis (.clk(clk));
-
-  logic [NUM_CHANNELS*NUM_TAPS-1:0] tdl_snapshot;
-  logic [NUM_CHANNELS-1:0] tdl_activity;
-  logic [NUM_CHANNELS-1:0] tdl_enable;
-  logic tdl_half_res;
-  logic irq;
-
-  tw_tdc_harness #(
+  tw_tdc_env #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_TAPS(NUM_TAPS)
-  ) harness (
-      .clk(clk),
-      .rst_n(rst_n),
-      .count(count),
-      .max_cycles(max_cycles),
-      .test_mode(test_mode),
-      .trigger(trigger),
-      .tdl_snapshot(tdl_snapshot),
-      .tdl_activity(tdl_activity),
-      .tdl_enable(tdl_enable),
-      .tdl_half_res(tdl_half_res),
-      .irq(irq),
-      .apb(apb),
-      .axis(axis)
-  );
+  ) env ();
 
-  // ENVIRONMENT
-  tw_apb_bfm bfm;
-  tw_axis_sink sink;
-  tw_stream_checker stream;
-  tw_tdl_model line;
-  tw_ref_model model;
   tw_cal_model cal;
-  tw_scoreboard board;
-  tw_hit_gen gen;
   semaphore apb_lock;
-  int errors;
   int checks;
   string test_name;
 
@@ -88,6 +36,23 @@ module tb_tdc_cal;
   int swaps_seen;
   bit poll_status;
 
+  // COLLECTIONS AS SEEN
+  // With CAL_STAT read back to back, the first COLLECT cycle of each
+  // collection is known to a few cycles.
+  typedef struct {
+    int channel;
+    longint first_low;
+    longint first_high;
+    int hits_log2;
+  } collection_t;
+  bit track_collections;
+  collection_t collections[$];
+  int collection_of_table[tw_cal_table];
+  int collecting_seen = -1;  // channel in COLLECT at the last read, or -1
+  longint last_status_read;
+  int tables_exact;
+  int hits_exact;
+
   // TARGET RUNS
   longint accuracy_from = -1;
   int accuracy_channel;
@@ -96,45 +61,18 @@ module tb_tdc_cal;
   longint drift_done;
   int drift_log2;
 
-  function void fail(string text);
-    errors++;
-    $error("TB %s", text);
-  endfunction
-
-  // DELAY-LINE DRIVER
-  always @(negedge clk) begin
-    if (line != null && rst_n) begin
-      line.set_controls(count, 64'(tdl_enable), tdl_half_res);
-      line.sample(count);
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        tdl_snapshot[channel*NUM_TAPS+:NUM_TAPS] = line.snapshot_of(count - 3, channel);
-        tdl_activity[channel] = line.activity_of(count - 2, channel);
-      end
-      while (line.seen_queue.size() > 0) model.process_edge(line.seen_queue.pop_front());
-      model.tick(count - 1);
-    end else begin
-      tdl_snapshot = '0;
-      tdl_activity = '0;
-    end
-  end
-
   // APB ACCESS
   // The swap monitor and the test share the bus model, so every access
   // holds the lock.
   task automatic write_reg(logic [11:0] addr, logic [31:0] data);
-    logic slverr;
     apb_lock.get();
-    bfm.write(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("write 0x%03h: PSLVERR", addr));
-    model.apb_write(addr, data, 4'hF, count);
+    env.write_reg(addr, data);
     apb_lock.put();
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
     apb_lock.get();
-    bfm.read(addr, data, slverr);
-    if (slverr !== 1'b0) fail($sformatf("read 0x%03h: PSLVERR", addr));
+    env.read_reg(addr, data);
     apb_lock.put();
   endtask
 
@@ -144,7 +82,8 @@ module tb_tdc_cal;
     stat_channel = int'(value[5:0]);
     stat_state = int'(value[9:8]);
     stat_abandons = int'(value[31:16]);
-    if (value[15:10] != 0 || value[7:6] != 0) fail($sformatf("CAL_STAT %08h: reserved bits", value));
+    if (value[15:10] != 0 || value[7:6] != 0)
+      env.fail($sformatf("CAL_STAT %08h: reserved bits", value));
     if (stat_state == STATE_COLLECT || stat_state == STATE_BUILD) active_channel = stat_channel;
   endtask
 
@@ -153,98 +92,116 @@ module tb_tdc_cal;
   // model with the lookup cycles it can fall between, and the bit is cleared.
   task automatic swap_monitor();
     forever begin
-      @(negedge clk);
-      if (!watch_swaps || !rst_n || irq !== 1'b1) continue;
+      @(negedge env.clk);
+      if (!watch_swaps || !env.rst_n || env.irq !== 1'b1) continue;
       begin
-        longint seen = count;
+        longint seen = env.count;
         int channel = (cal.built != null) ? cal.built.channel : active_channel;
         swaps_seen++;
-        if (channel < 0) fail($sformatf("cycle %0d: table swap with no channel under calibration", seen));
-        else cal.on_swap(channel, seen - 4, seen);
+        if (channel < 0)
+          env.fail($sformatf("cycle %0d: table swap with no channel under calibration", seen));
+        else begin
+          cal.on_swap(channel, seen - 4, seen);
+          if (track_collections) begin
+            for (int i = collections.size() - 1; i >= 0; i--) begin
+              if (collections[i].channel == channel) begin
+                collection_of_table[cal.current(channel)] = i;
+                break;
+              end
+            end
+          end
+        end
         write_reg(IRQ_STATUS, 32'(1 << TABLE_SWAP));
-        while (irq === 1'b1) @(negedge clk);
+        while (env.irq === 1'b1) @(negedge env.clk);
       end
     end
   endtask
 
   task automatic status_poller();
     forever begin
-      repeat (64) @(negedge clk);
-      if (poll_status && rst_n) read_status();
-    end
-  endtask
-
-  // HELPERS
-  task automatic wait_count(longint target);
-    while (count < target) @(negedge clk);
-  endtask
-
-  function automatic longint frame_start(longint frame);
-    return frame * FRAME;
-  endfunction
-
-  task automatic wait_frame_received(longint frame);
-    forever begin
-      @(negedge clk);
-      stream.poll();
-      if (stream.frames.size() > 0 && stream.frames[$].epoch == stream.epoch &&
-          stream.frames[$].number >= frame) begin
-        break;
+      if (track_collections && env.rst_n) begin
+        longint read_start = env.count;
+        read_status();
+        note_collection(read_start);
+        @(negedge env.clk);
+      end else begin
+        repeat (64) @(negedge env.clk);
+        if (poll_status && env.rst_n) read_status();
       end
     end
   endtask
 
+  // A read shows the state of a cycle or two before its first access cycle
+  function automatic void note_collection(longint read_start);
+    if (stat_state == STATE_COLLECT && collecting_seen != stat_channel) begin
+      collection_t seen;
+      seen.channel = stat_channel;
+      seen.first_low = last_status_read - 4;
+      seen.first_high = env.count + 1;
+      seen.hits_log2 = env.model.cfg_at(seen.first_low).hits_log2;
+      collections.push_back(seen);
+    end
+    collecting_seen  = (stat_state == STATE_COLLECT) ? stat_channel : -1;
+    last_status_read = read_start;
+  endfunction
+
+  // HELPERS
   // Writes the A registers and APPLY; they act from the next boundary
   task automatic configure(logic [7:0] channels, int edge_mode, bit half);
     write_reg(CH_EN_LO, 32'(channels));
-    write_reg(MODE, {23'd0, half, 2'd0, 2'(edge_mode), 4'd0});
+    write_reg(MODE, mode_value(1'b0, edge_mode, half));
     write_reg(APPLY, 32'd1);
   endtask
 
+  task automatic configure_readout(logic [7:0] channels, int edge_mode, bit half, bit triggered);
+    write_reg(CH_EN_LO, 32'(channels));
+    write_reg(MODE, mode_value(triggered, edge_mode, half));
+    write_reg(APPLY, 32'd1);
+  endtask
+
+  task automatic pulse_trigger();
+    @(posedge env.clk);
+    #(500);
+    env.trigger = 1'b1;
+    void'(env.model.add_trigger(env.count));
+    #(3 * 1740);
+    env.trigger = 1'b0;
+  endtask
+
   task automatic set_calibration(int mode, int hits_log2);
-    write_reg(CAL_CTRL, {19'd0, 5'(hits_log2), 6'd0, 2'(mode)});
+    write_reg(CAL_CTRL, cal_ctrl_value(mode, hits_log2));
   endtask
 
   // Polls CAL_STAT until the channel is in COLLECT
   task automatic wait_collect(int channel, longint limit);
-    longint stop = count + limit;
+    longint stop = env.count + limit;
     forever begin
       read_status();
       if (stat_state == STATE_COLLECT && stat_channel == channel) break;
-      if (count > stop) begin
-        fail($sformatf(
-             "channel %0d not in COLLECT within %0d cycles (CAL_STAT channel %0d state %0d)",
-             channel,
-             limit,
-             stat_channel,
-             stat_state
-             ));
+      if (env.count > stop) begin
+        env.fail($sformatf(
+                 "channel %0d not in COLLECT within %0d cycles (CAL_STAT channel %0d state %0d)",
+                 channel,
+                 limit,
+                 stat_channel,
+                 stat_state
+                 ));
         break;
       end
-      repeat (8) @(negedge clk);
+      repeat (8) @(negedge env.clk);
     end
   endtask
 
   task automatic wait_swaps(int total, longint limit);
-    longint stop = count + limit;
-    while (swaps_seen < total && count < stop) @(negedge clk);
-    if (swaps_seen < total) fail($sformatf("%0d table swaps seen, %0d expected", swaps_seen, total));
+    longint stop = env.count + limit;
+    while (swaps_seen < total && env.count < stop) @(negedge env.clk);
+    if (swaps_seen < total)
+      env.fail($sformatf("%0d table swaps seen, %0d expected", swaps_seen, total));
   endtask
 
   task automatic reset_block(int cycles);
-    @(negedge clk);
-    rst_n = 1'b0;
-    sink.active = 1'b0;
-    sink.reset();
-    repeat (cycles) @(negedge clk);
-    line.clear();
-    model.reset();
+    env.reset_block(cycles);
     cal.reset(0);
-    stream.reset();
-    gen.restart();
-    sink.active = 1'b1;
-    rst_n = 1'b1;
-    @(negedge clk);
   endtask
 
   // STIMULUS
@@ -274,15 +231,16 @@ module tb_tdc_cal;
           real phase = PERIOD_PS * real'($urandom_range(9999)) / 10000.0;
           real rise;
           real fall;
-          wait_count(cycle - CHUNK_LEAD);
+          env.wait_count(cycle - CHUNK_LEAD);
           if (stimulus_epoch != epoch) break;
-          rise = gen.guard(gen.cycle_start(cycle) + phase);
-          fall = gen.guard(rise + PERIOD_PS * (width_periods + 0.5 * real'($urandom_range(999)) /
-                                               1000.0));
-          if (!gen.pulse(channel, rise, fall)) begin
+          rise = env.gen.guard(env.gen.cycle_start(cycle) + phase);
+          fall = env.gen.guard(
+              rise + PERIOD_PS * (width_periods + 0.5 * real'($urandom_range(999)) / 1000.0));
+          if (!env.gen.pulse(channel, rise, fall)) begin
             refused++;
             if (refused <= 5) begin
-              $display("TB pulse refused: ch %0d cycle %0d rise %.1f fall %.1f", channel, cycle, rise, fall);
+              $display("TB pulse refused: ch %0d cycle %0d rise %.1f fall %.1f", channel, cycle,
+                       rise, fall);
             end
           end
         end
@@ -299,9 +257,9 @@ module tb_tdc_cal;
         for (longint cycle = first_cycle; cycle < last_cycle; cycle += CHUNK_CYCLES) begin
           longint chunk_end = cycle + CHUNK_CYCLES;
           if (chunk_end > last_cycle) chunk_end = last_cycle;
-          wait_count(cycle - CHUNK_LEAD);
+          env.wait_count(cycle - CHUNK_LEAD);
           if (stimulus_epoch != epoch) break;
-          void'(gen.poisson(channel, cycle, chunk_end, rate_mhz, min_width_ps, max_width_ps));
+          void'(env.gen.poisson(channel, cycle, chunk_end, rate_mhz, min_width_ps, max_width_ps));
         end
       end
     join_none
@@ -317,10 +275,16 @@ module tb_tdc_cal;
         for (int code = first_code; code <= last_code; code += 2) begin
           longint cycle = first_cycle + spacing * pulse;
           int trail = (code + 1 <= last_code) ? code + 1 : first_code;
-          wait_count(cycle - CHUNK_LEAD);
+          env.wait_count(cycle - CHUNK_LEAD);
           if (stimulus_epoch != epoch) break;
-          void'(gen.pulse(channel, line.time_for_code(channel, cycle, code),
-                          line.time_for_code(channel, cycle + 2, trail)));
+          void'(env.gen.pulse(
+              channel,
+              env.line.time_for_code(
+                  channel, cycle, code
+              ),
+              env.line.time_for_code(
+                  channel, cycle + 2, trail)
+          ));
           pulse++;
         end
       end
@@ -341,10 +305,12 @@ module tb_tdc_cal;
         begin
           for (int pulse = 0; pulse < per_channel; pulse++) begin
             longint cycle = first + pulse * spacing + longint'($urandom_range(int'(spacing / 2)));
-            real rise = line.time_for_code(lane, cycle, $urandom_range(250, 5));
-            wait_count(cycle - CHUNK_LEAD);
+            real rise = env.line.time_for_code(lane, cycle, $urandom_range(250, 5));
+            env.wait_count(cycle - CHUNK_LEAD);
             if (stimulus_epoch != epoch) break;
-            void'(gen.pulse(lane, rise, gen.guard(rise + 1000.0 + 10.0 * $urandom_range(300))));
+            void'(env.gen.pulse(
+                lane, rise, env.gen.guard(rise + 1000.0 + 10.0 * $urandom_range(300))
+            ));
           end
         end
       join_none
@@ -360,10 +326,10 @@ module tb_tdc_cal;
     int pulses = 1 << (hits_log2 - 1);
     longint start;
     wait_collect(channel, 8 * FRAME);
-    cal.start_collection(channel, hits_log2, count);
+    cal.start_collection(channel, hits_log2, env.count);
 
     // A burst on another channel ends first, so that the lookup keeps up
-    start = count + 20;
+    start = env.count + 20;
     foreach (busy_until[other]) begin
       if (other != channel && busy_until[other] + 10 > start) start = busy_until[other] + 10;
     end
@@ -376,7 +342,7 @@ module tb_tdc_cal;
     if (sweep) begin
       int other = (channel + 2) % NUM_CHANNELS;
       if (others[other] && cal.has_known_table(other)) begin
-        sweep_codes(other, start + 10, SWEEP_FIRST, line.p0_of(other) - SWEEP_END_GAP, 16);
+        sweep_codes(other, start + 10, SWEEP_FIRST, env.line.p0_of(other) - SWEEP_END_GAP, 16);
         others[other] = 1'b0;
       end
     end
@@ -386,41 +352,147 @@ module tb_tdc_cal;
   // FINAL CHECKS
   task automatic finish(longint last_frame, int first_epoch);
     logic [31:0] value;
-    wait_frame_received(last_frame);
-    stream.poll();
+    env.wait_frame_received(last_frame);
+    env.stream.poll();
     watch_swaps = 1'b0;
     poll_status = 1'b0;
-    board.check(first_epoch, model.epoch);
-    for (int epoch = first_epoch; epoch <= model.epoch; epoch++) begin
-      cal.check_order(model.hits, epoch);
-      cal.check_tables(model.hits, epoch);
+    env.board.check(first_epoch, env.model.epoch);
+    for (int epoch = first_epoch; epoch <= env.model.epoch; epoch++) begin
+      cal.check_order(env.model.hits, epoch);
+      cal.check_tables(env.model.hits, epoch);
     end
+    if (track_collections) check_tables_exactly();
     read_reg(ENC_ERR, value);
-    if (int'(value) != model.enc_err_count) begin
-      fail($sformatf("ENC_ERR reads %0d, expected %0d", value, model.enc_err_count));
+    if (int'(value) != env.model.enc_err_count) begin
+      env.fail($sformatf("ENC_ERR reads %0d, expected %0d", value, env.model.enc_err_count));
     end
     begin
       int calibrated = 0;
       int alternatives = 0;
-      foreach (model.hits[i]) begin
-        if (model.hits[i].matched && !model.hits[i].got_word[53]) calibrated++;
-        if (model.hits[i].matched && model.hits[i].has_alt) alternatives++;
+      foreach (env.model.hits[i]) begin
+        if (env.model.hits[i].matched && !env.model.hits[i].got_word[53]) calibrated++;
+        if (env.model.hits[i].matched && env.model.hits[i].has_alt) alternatives++;
       end
       $display(
           "RESULT test=%s frames=%0d matched=%0d missing=%0d calibrated=%0d near_swap=%0d swaps=%0d tables_built=%0d order_checks=%0d table_pairs=%0d abandons=%0d",
-          test_name, stream.frames.size(), board.matched, board.missing, calibrated, alternatives,
-          swaps_seen, cal.tables_built, cal.order_checked, cal.table_pairs_checked, stat_abandons);
+          test_name, env.stream.frames.size(), env.board.matched, env.board.missing, calibrated,
+          alternatives, swaps_seen, cal.tables_built, cal.order_checked, cal.table_pairs_checked,
+          stat_abandons);
     end
     if (accuracy_from >= 0) write_accuracy();
     if (drift_start >= 0) drift_analysis();
-    if (refused != 0) fail($sformatf("%0d calibration pulses refused by the generator", refused));
-    if (board.matched == 0) fail("no hit was checked");
-    if (checks == 0) fail("no calibration check ran");
-    errors += board.errors + stream.errors + sink.errors + cal.errors;
-    if (errors != 0) $fatal(1, "TB FAIL %s: %0d errors", test_name, errors);
-    $display("TB PASS");
-    $finish;
+    if (refused != 0)
+      env.fail($sformatf("%0d calibration pulses refused by the generator", refused));
+    if (env.board.matched == 0) env.fail("no hit was checked");
+    if (checks == 0) env.fail("no calibration check ran");
+    env.errors += cal.errors;
+    env.conclude(test_name);
   endtask
+
+  // TABLES OF UNDIRECTED COLLECTIONS
+  // A collection counts 2^N consecutive codes of its channel in lookup
+  // order, from the first code looked up in its first COLLECT cycle. A code
+  // reaches the lookup 10 to 160 cycles after its cycle, so the first
+  // counted code is one of a few, and each gives one allowed table. Every
+  // calibrated hit converted with the block's table must agree with one and
+  // the same allowed table.
+  function automatic void check_tables_exactly();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      tw_exp_hit order[$];
+      foreach (env.model.hits[i]) begin
+        tw_exp_hit hit = env.model.hits[i];
+        if (hit.epoch == env.model.epoch && hit.channel == channel && !hit.enc_err) begin
+          order.push_back(hit);
+        end
+      end
+      for (int index = 0; index < cal.tables[channel].size(); index++) begin
+        tw_cal_table table_item = cal.tables[channel][index];
+        if (!table_item.valid) continue;
+        if (!collection_of_table.exists(table_item)) begin
+          env.fail($sformatf(
+                   "channel %0d table %0d: swapped with no collection seen", channel, index));
+          continue;
+        end
+        check_one_table(channel, index, collections[collection_of_table[table_item]], order);
+      end
+    end
+    $display("RESULT tables checked bit for bit: %0d, with %0d calibrated hits", tables_exact,
+             hits_exact);
+    if (tables_exact == 0 || hits_exact == 0) env.fail("no table was built and read back");
+  endfunction
+
+  function automatic void check_one_table(int channel, int index, collection_t seen,
+                                          tw_exp_hit order[$]);
+    int total = 1 << seen.hits_log2;
+    int first_possible = -1;
+    int first_sure = -1;
+    int allowed[$];
+    int entries[$][];
+    int checked = 0;
+
+    foreach (order[i]) begin
+      if (first_possible < 0 && order[i].cycle + cal.lookup_max >= seen.first_low)
+        first_possible = i;
+      if (first_sure < 0 && order[i].cycle + cal.lookup_min > seen.first_high) first_sure = i;
+    end
+    if (first_possible < 0 || first_sure < 0) begin
+      env.fail($sformatf("channel %0d table %0d: no codes after its collection", channel, index));
+      return;
+    end
+
+    // ALLOWED TABLES
+    for (int first = first_possible; first <= first_sure; first++) begin
+      int counts[] = new[NUM_TAPS];
+      int entry[];
+      bit exact = 1'b1;
+      if (first + total > order.size()) break;
+      for (int i = first; i < first + total; i++) begin
+        if (order[i].raw_fine_tol != 0 || order[i].raw_fine < 0 || order[i].raw_fine >= NUM_TAPS) begin
+          exact = 1'b0;
+          break;
+        end
+        counts[order[i].raw_fine]++;
+      end
+      if (!exact) continue;
+      cal.compute_table(counts, seen.hits_log2, entry);
+      allowed.push_back(first);
+      entries.push_back(entry);
+    end
+    if (allowed.size() == 0) begin
+      env.fail($sformatf("channel %0d table %0d: no exact table allowed", channel, index));
+      return;
+    end
+
+    // HITS CONVERTED WITH IT
+    foreach (order[i]) begin
+      tw_exp_hit hit = order[i];
+      int fine;
+      if (!hit.matched || hit.got_word[53] || hit.has_alt || hit.raw_fine_tol != 0) continue;
+      if (hit.table_epoch != index) continue;
+      fine = int'(hit.got_word[35:24]);
+      for (int k = allowed.size() - 1; k >= 0; k--) begin
+        if (4096 - entries[k][hit.raw_fine] != fine) begin
+          if (allowed.size() == 1) begin
+            env.fail($sformatf(
+                     "channel %0d table %0d: code %0d of cycle %0d converted to %0d, %0d allowed",
+                     channel,
+                     index,
+                     hit.raw_fine,
+                     hit.cycle,
+                     fine,
+                     4096 - entries[k][hit.raw_fine]
+                     ));
+            return;
+          end
+          allowed.delete(k);
+          entries.delete(k);
+        end
+      end
+      checked++;
+    end
+    tables_exact++;
+    hits_exact += checked;
+  endfunction
 
   // ACCURACY RESULTS
   // The model's bins and the table as read back through hits, for the
@@ -434,16 +506,16 @@ module tb_tdc_cal;
     if (!$value$plusargs("OUT_FILE=%s", path)) path = "tdc_cal_accuracy.out";
     file = $fopen(path, "w");
     if (file == 0) begin
-      fail($sformatf("cannot write %s", path));
+      env.fail($sformatf("cannot write %s", path));
       return;
     end
     $fwrite(file, "hits_log2 %0d\n", accuracy_log2);
-    $fwrite(file, "span %0d\n", line.p0_of(accuracy_channel));
+    $fwrite(file, "span %0d\n", env.line.p0_of(accuracy_channel));
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      $fwrite(file, "bin %0d %.6f\n", tap, line.bin_width[accuracy_channel][tap]);
+      $fwrite(file, "bin %0d %.6f\n", tap, env.line.bin_width[accuracy_channel][tap]);
     end
-    foreach (model.hits[i]) begin
-      tw_exp_hit hit = model.hits[i];
+    foreach (env.model.hits[i]) begin
+      tw_exp_hit hit = env.model.hits[i];
       if (hit.channel != accuracy_channel || hit.cycle < accuracy_from || !hit.matched) continue;
       if (hit.got_word[53] || hit.raw_fine_tol != 0 || found.exists(hit.raw_fine)) continue;
       found[hit.raw_fine] = 1;
@@ -458,21 +530,21 @@ module tb_tdc_cal;
 
   task automatic expect_count(string what, int value, int expected);
     checks++;
-    if (value != expected) fail($sformatf("%s: %0d, expected %0d", what, value, expected));
+    if (value != expected) env.fail($sformatf("%s: %0d, expected %0d", what, value, expected));
   endtask
 
   task automatic expect_status(int channel, int state, string when);
     read_status();
     checks++;
     if (stat_state != state || (channel >= 0 && stat_channel != channel)) begin
-      fail($sformatf(
-           "%s: CAL_STAT channel %0d state %0d, expected channel %0d state %0d",
-           when,
-           stat_channel,
-           stat_state,
-           channel,
-           state
-           ));
+      env.fail($sformatf(
+               "%s: CAL_STAT channel %0d state %0d, expected channel %0d state %0d",
+               when,
+               stat_channel,
+               stat_state,
+               channel,
+               state
+               ));
     end
   endtask
 
@@ -488,7 +560,7 @@ module tb_tdc_cal;
     write_reg(IRQ_ENABLE, 32'(1 << TABLE_SWAP));
     watch_swaps = 1'b1;
     set_calibration(CONTINUOUS, hits_log2);
-    wait_count(frame_start(1) + 100);
+    env.wait_count(frame_start(1) + 100);
     configure(channels, edge_mode, half);
   endtask
 
@@ -503,36 +575,36 @@ module tb_tdc_cal;
         // The channel keeps pulsing through its build and swap
         code_pulses(channels[i], slot_end - 2, burst_pulses, PULSE_SPACING, 1.0);
       end
-      wait_count(slot_end);
+      env.wait_count(slot_end);
       wait_swaps(swaps_before + 1, 2000);
       checks++;
       if (cal.tables[channels[i]].size() < 2 || !cal.current(channels[i]).known) begin
-        fail($sformatf("channel %0d: the swap did not bring the model's table", channels[i]));
+        env.fail($sformatf("channel %0d: the swap did not bring the model's table", channels[i]));
       end
     end
   endtask
 
   task automatic test_exact();
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 80;
-    line.bubble_percent = 30;
-    line.meta_percent = 20;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent = 80;
+    env.line.bubble_percent = 30;
+    env.line.meta_percent = 20;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0, 1, 2, 3}, 8'h0F, 12, 1'b0, 0);
     exact_round('{0, 1, 2, 3}, 8'h0F, 12, 1'b1, 0);
-    side_traffic(8'h0E, count + 100, count + 1500, 20);
+    side_traffic(8'h0E, env.count + 100, env.count + 1500, 20);
     expect_abandons(0, "after two rounds");
-    finish(count / FRAME + 2, model.epoch);
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
   task automatic test_burst();
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 80;
-    line.bubble_percent = 20;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 80;
+    env.line.bubble_percent  = 20;
     start_calibration(8'h0F, 2, 1'b0, 12);
     exact_round('{0, 1, 2, 3}, 8'h0F, 12, 1'b0, 200);
     exact_round('{0, 1, 2, 3}, 8'h0F, 12, 1'b1, 200);
-    finish(count / FRAME + 2, model.epoch);
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
   // A quiet enabled channel times out and the rotation moves past it
@@ -542,70 +614,70 @@ module tb_tdc_cal;
     localparam longint QUIET_CYCLES = TIMEOUT_UNITS * 4096 + NUM_TAPS;
     longint seen_quiet;
     longint seen_next;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 70;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 70;
     write_reg(CAL_TIMEOUT, 32'(TIMEOUT_UNITS));
     start_calibration(8'h0F, 1, 1'b0, 12);
     for (int round = 0; round < 2; round++) begin
       exact_round('{0}, 8'h0D, 12, 1'b0, 0);
       wait_collect(1, 2000);
-      seen_quiet = count;
-      side_traffic(8'h0D, count + 100, count + 3000, 10);
+      seen_quiet = env.count;
+      side_traffic(8'h0D, env.count + 100, env.count + 3000, 10);
       wait_collect(2, QUIET_CYCLES + 2000);
-      seen_next = count;
+      seen_next = env.count;
       checks++;
       if (seen_next - seen_quiet < QUIET_CYCLES - 40 || seen_next - seen_quiet > QUIET_CYCLES + 60) begin
-        fail($sformatf(
-             "channel 1 COLLECT to channel 2 COLLECT took %0d cycles, expected about %0d",
-             seen_next - seen_quiet,
-             QUIET_CYCLES
-             ));
+        env.fail($sformatf(
+                 "channel 1 COLLECT to channel 2 COLLECT took %0d cycles, expected about %0d",
+                 seen_next - seen_quiet,
+                 QUIET_CYCLES
+                 ));
       end
       expect_abandons(round + 1, "after the quiet channel");
       exact_round('{2, 3}, 8'h0D, 12, 1'b0, 0);
     end
-    finish(count / FRAME + 2, model.epoch);
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
   // The channel under calibration is disabled half way; the next table
   // must come from a cleared histogram
   task automatic test_disable();
     longint boundary;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 70;
-    line.bubble_percent = 20;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 70;
+    env.line.bubble_percent  = 20;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0}, 8'h0F, 12, 1'b0, 0);
     wait_collect(1, 2000);
-    code_pulses(1, count + 20, 1 << 10, PULSE_SPACING, 1.0);
-    wait_count(count + PULSE_SPACING * (1 << 10) + 100);
-    boundary = (count / FRAME + 1) * FRAME;
+    code_pulses(1, env.count + 20, 1 << 10, PULSE_SPACING, 1.0);
+    env.wait_count(env.count + PULSE_SPACING * (1 << 10) + 100);
+    boundary = (env.count / FRAME + 1) * FRAME;
     configure(8'h0D, 1, 1'b0);
-    wait_count(boundary + 10);
+    env.wait_count(boundary + 10);
     expect_status(-1, STATE_CLEAR, "after disabling channel 1");
     expect_abandons(1, "after disabling channel 1");
     exact_round('{2, 3, 0}, 8'h0D, 12, 1'b1, 0);
-    finish(count / FRAME + 2, model.epoch);
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
   // A resolution change clears every valid bit; hits stay RAW until their
   // channel has a new table, built from even codes
   task automatic test_resolution();
     longint boundary;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 70;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 70;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0, 1}, 8'h0F, 12, 1'b0, 0);
     wait_collect(2, 2000);
-    boundary = (count / FRAME + 1) * FRAME;
+    boundary = (env.count / FRAME + 1) * FRAME;
     configure(8'h0F, 1, 1'b1);
     cal.invalidate_all(boundary, boundary + 3);
     side_traffic(8'h0F, boundary - 300, boundary + 300, 8);
-    wait_count(boundary + 10);
+    env.wait_count(boundary + 10);
     expect_abandons(1, "after the resolution change");
     exact_round('{3, 0}, 8'h0F, 12, 1'b1, 0);
-    side_traffic(8'h0F, count + 100, count + 1500, 20);
-    finish(count / FRAME + 2, model.epoch);
+    side_traffic(8'h0F, env.count + 100, env.count + 1500, 20);
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
   // Mid-collection reset, an APB read in the first cycle after it, then
@@ -613,109 +685,184 @@ module tb_tdc_cal;
   task automatic test_reset();
     logic [31:0] value;
     logic slverr;
-    int first_epoch = model.epoch;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 70;
+    int first_epoch = env.model.epoch;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 70;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0}, 8'h0F, 12, 1'b0, 0);
     wait_collect(1, 2000);
-    code_pulses(1, count + 20, 1 << 10, PULSE_SPACING, 1.0);
-    side_traffic(8'h0D, count + 20, count + 2000, 10);
-    wait_count(count + 1500);
+    code_pulses(1, env.count + 20, 1 << 10, PULSE_SPACING, 1.0);
+    side_traffic(8'h0D, env.count + 20, env.count + 2000, 10);
+    env.wait_count(env.count + 1500);
 
     watch_swaps = 1'b0;
     apb_lock.get();
-    @(negedge clk);
-    rst_n = 1'b0;
+    env.enter_reset();
     stimulus_epoch++;
     foreach (busy_until[channel]) busy_until[channel] = 0;
-    sink.active = 1'b0;
-    sink.reset();
-    repeat (8) @(negedge clk);
-    line.clear();
-    model.reset();
+    repeat (8) @(negedge env.clk);
+    env.line.clear();
+    env.model.reset();
     cal.reset(0);
-    stream.reset();
-    gen.restart();
+    env.stream.reset();
+    env.gen.restart();
     fork
       begin
-        @(negedge clk);
-        sink.active = 1'b1;
-        rst_n = 1'b1;
+        @(negedge env.clk);
+        env.sink.active = 1'b1;
+        env.rst_n = 1'b1;
       end
-      bfm.read(CAL_STAT, value, slverr);
+      env.bfm.read(CAL_STAT, value, slverr);
     join
     apb_lock.put();
     checks++;
     if (value !== 32'h0000_0100 || slverr !== 1'b0) begin
-      fail($sformatf("first read after reset: CAL_STAT %08h PSLVERR %b", value, slverr));
+      env.fail($sformatf("first read after reset: CAL_STAT %08h PSLVERR %b", value, slverr));
     end
-    foreach (model.hits[i]) begin
-      if (model.hits[i].epoch == first_epoch) model.hits[i].may_lose = 1'b1;
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].epoch == first_epoch) env.model.hits[i].may_lose = 1'b1;
     end
 
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0, 1}, 8'h0F, 12, 1'b1, 0);
-    side_traffic(8'h0F, count + 100, count + 1500, 20);
-    finish(count / FRAME + 2, first_epoch);
+    side_traffic(8'h0F, env.count + 100, env.count + 1500, 20);
+    finish(env.count / FRAME + 2, first_epoch);
   endtask
 
   // FROZEN and BYPASS switched with hits in flight on every boundary
   task automatic test_frozen_bypass();
     longint boundary;
     int modes[3] = '{FROZEN, BYPASS, CONTINUOUS};
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 70;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 70;
     start_calibration(8'h0F, 1, 1'b0, 12);
     exact_round('{0, 1, 2, 3}, 8'h0F, 12, 1'b0, 0);
     foreach (modes[i]) begin
-      boundary = (count / FRAME + 1) * FRAME;
+      boundary = (env.count / FRAME + 1) * FRAME;
       set_calibration(modes[i], 12);
       if (modes[i] == FROZEN) cal.abandon();
       for (int channel = 0; channel < 4; channel++) begin
         if (channel == 1 && modes[i] == CONTINUOUS) continue;
         for (int side = -12; side <= 12; side += 6) begin
-          real rise = line.time_for_code(channel, boundary + side + channel, 20 + 60 * channel);
-          void'(gen.pulse(channel, rise, gen.guard(rise + 1200.0)));
+          real rise = env.line.time_for_code(channel, boundary + side + channel, 20 + 60 * channel);
+          void'(env.gen.pulse(channel, rise, env.gen.guard(rise + 1200.0)));
         end
       end
       side_traffic(8'h0D, boundary + 100, boundary + 2500, 10);
       // Leaving CONTINUOUS abandons the collection and runs the clearing pass
-      wait_count(boundary + 20);
+      env.wait_count(boundary + 20);
       if (modes[i] == FROZEN) expect_status(-1, STATE_CLEAR, "after leaving CONTINUOUS");
-      wait_count(boundary + NUM_TAPS + 40);
-      expect_status(-1, modes[i] == CONTINUOUS ? STATE_COLLECT : STATE_IDLE, "after the mode change");
-      if (modes[i] != CONTINUOUS) wait_count(boundary + 3000);
+      env.wait_count(boundary + NUM_TAPS + 40);
+      expect_status(-1, modes[i] == CONTINUOUS ? STATE_COLLECT : STATE_IDLE,
+                    "after the mode change");
+      if (modes[i] != CONTINUOUS) env.wait_count(boundary + 3000);
     end
     expect_abandons(1, "after leaving CONTINUOUS");
     exact_round('{1, 2}, 8'h0F, 12, 1'b1, 0);
-    finish(count / FRAME + 2, model.epoch);
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
-  // Random traffic on every channel; tables are not predicted, only checked
-  // against the true edge times, for monotonic codes and RAW before a swap
+  // The stream stalls across a resolution change while an event being read
+  // holds the buffer full, and channel 3, next in the rotation, has records
+  // from before the change waiting in its FIFO. They reach the lookup only
+  // after its new collection has started, and none of their codes may
+  // reach the new table. The table is read back against the model's table
+  // of the codes captured after the change.
+  task automatic test_resolution_stall();
+    longint triggered_from;
+    longint change;
+    int swaps_before;
+    env.board.expect_no_loss = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    start_calibration(8'h0F, 1, 1'b0, 12);
+    exact_round('{0, 1}, 8'h0F, 12, 1'b0, 0);
+    wait_collect(2, 2000);
+
+    // Triggered readout, hits live for TRIG_LAT 8191 cycles
+    triggered_from = (env.count / FRAME + 1) * FRAME;
+    change = triggered_from + 2 * FRAME;
+    write_reg(TRIG_LAT, 32'd8191);
+    write_reg(TRIG_WIN, 32'd4095);
+    configure_readout(8'h0F, 1, 1'b0, 1'b1);
+
+    // The trigger's window is cut to [triggered_from, +2596). It holds 150
+    // records, too many for the output path to take during the stall, and
+    // 372 more follow it, ten beyond the 512-hit buffer.
+    code_pulses(0, triggered_from + 200, 38, 60, 1.0);
+    code_pulses(1, triggered_from + 230, 37, 60, 1.0);
+    for (int channel = 0; channel < 3; channel++) begin
+      code_pulses(channel, triggered_from + 2700 + 10 * channel, 62, 55, 1.0);
+    end
+    env.wait_count(change - 1800);
+    configure_readout(8'h0F, 1, 1'b1, 1'b1);
+    cal.invalidate_all(change, change + 3);
+    env.sink.stall(3300);
+    env.wait_count(change - 1500);
+    pulse_trigger();
+    for (int pulse = 0; pulse < 3; pulse++) begin
+      void'(env.gen.pulse_at_code(3, change - 700 + 100 * pulse, 6 + 2 * pulse, 1200.0));
+    end
+
+    env.wait_count(change + 10);
+    expect_abandons(1, "after the resolution change");
+    configure_readout(8'h0F, 1, 1'b1, 1'b0);
+    wait_collect(3, 2000);
+    cal.start_collection(3, 12, change);
+
+    // Exactly 2^12 codes of channel 3 once the readout is triggerless
+    env.wait_count(change + FRAME + 100);
+    swaps_before = swaps_seen;
+    code_pulses(3, env.count + 20, 1 << 11, PULSE_SPACING, 1.0);
+    env.wait_count(env.count + 24 + PULSE_SPACING * (1 << 11));
+    wait_swaps(swaps_before + 1, 2000);
+    checks++;
+    if (!cal.current(3).known) env.fail("channel 3: the swap did not bring the model's table");
+    sweep_codes(3, env.count + 50, SWEEP_FIRST, env.line.p0_of(3) - SWEEP_END_GAP, 16);
+    side_traffic(8'h07, env.count + 100, env.count + 1500, 20);
+    env.wait_count(env.count + 16 * NUM_TAPS / 2 + 200);
+
+    // The event against the window's hits, converted as they were looked up
+    env.stream.poll();
+    foreach (env.model.hits[i]) begin
+      if (env.model.hits[i].triggered) env.model.resolve_conversion(env.model.hits[i]);
+    end
+    env.board.check_events(env.model.epoch, env.model.epoch);
+    checks++;
+    if (env.board.events_checked != 1 || env.board.event_matched < 100) begin
+      env.fail($sformatf(
+               "%0d events with %0d hits received, one with the window's 150 expected",
+               env.board.events_checked,
+               env.board.event_matched
+               ));
+    end
+    finish(env.count / FRAME + 2, env.model.epoch);
+  endtask
+
+  // Random traffic on every channel, with channel enables and resolution
+  // changed every eight frames. Each table is checked bit for bit against
+  // the tables its collection allows.
   task automatic test_random();
     bit half = 1'b0;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 80;
-    line.bubble_percent = 20;
-    line.meta_percent = 10;
-    gen.no_straddle = 1'b1;
-    poll_status = 1'b1;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent = 80;
+    env.line.bubble_percent = 20;
+    env.line.meta_percent = 10;
+    env.gen.no_straddle = 1'b1;
+    track_collections = 1'b1;
     start_calibration(8'h0F, 1, 1'b0, 12);
     for (int channel = 0; channel < 4; channel++) begin
-      poisson_feed(channel, frame_start(2), frame_start(26), 30.0, 600.0, 3000.0);
+      poisson_feed(channel, frame_start(2), frame_start(34), 45.0, 600.0, 3000.0);
     end
-    for (longint frame = 8; frame < 26; frame += 4) begin
+    for (longint frame = 10; frame < 34; frame += 8) begin
       logic [7:0] channels = 8'($urandom_range(15)) | 8'h01;
       bit next_half = ($urandom_range(2) == 0) ? !half : half;
-      wait_count(frame_start(frame) - 1500 + $urandom_range(1000));
+      env.wait_count(frame_start(frame) - 1500 + $urandom_range(1000));
       configure(channels, 1, next_half);
-      if (next_half != half) cal.invalidate_all(frame_start(frame + 1), frame_start(frame + 1) + 3);
+      if (next_half != half) cal.invalidate_all(frame_start(frame), frame_start(frame) + 3);
       half = next_half;
     end
     checks++;
-    finish(27, model.epoch);
+    finish(35, env.model.epoch);
   endtask
 
   // Bins drift with temperature; CONTINUOUS refresh brings each channel's
@@ -727,8 +874,8 @@ module tb_tdc_cal;
                                          output int hits);
     real sum = 0.0;
     hits = 0;
-    foreach (model.hits[i]) begin
-      tw_exp_hit hit = model.hits[i];
+    foreach (env.model.hits[i]) begin
+      tw_exp_hit hit = env.model.hits[i];
       real error_lsb;
       if (hit.channel != channel || !hit.matched || hit.got_word[53]) continue;
       if (hit.cycle < first_cycle || hit.cycle > last_cycle || hit.edge_type == 2) continue;
@@ -745,12 +892,12 @@ module tb_tdc_cal;
     real variance = 0.0;
     real low = 0.0;
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      real high = line.cumulative[channel][tap];
+      real high = env.line.cumulative[channel][tap];
       real width;
       real middle;
       if (low >= PERIOD_PS) break;
       if (high > PERIOD_PS) high = PERIOD_PS;
-      width = high - low;
+      width  = high - low;
       middle = (low + high) / 2.0 / PERIOD_PS;
       variance += (width / PERIOD_PS) * (middle * (1.0 - middle) * 4096.0 * 4096.0 /
                                          real'(1 << hits_log2) + (width * width / 12.0) *
@@ -772,30 +919,35 @@ module tb_tdc_cal;
         end
       end
       if (refreshed < 0) begin
-        fail($sformatf("channel %0d: no table after the drift", channel));
+        env.fail($sformatf("channel %0d: no table after the drift", channel));
         continue;
       end
       rms[0] = fine_error_rms(channel, cal.tables[channel][1].swap_last + 200, drift_start - 200,
                               hits[0]);
       rms[1] = fine_error_rms(channel, drift_done + 200, refreshed - 200, hits[1]);
-      rms[2] = fine_error_rms(channel, refreshed + 200, count, hits[2]);
+      rms[2] = fine_error_rms(channel, refreshed + 200, env.count, hits[2]);
       $display(
           "RESULT drift ch %0d: error %.1f LSB before the drift (%0d hits), %.1f after it (%0d), %.1f after the refresh (%0d), bound %.1f",
           channel, rms[0], hits[0], rms[1], hits[1], rms[2], hits[2], bound);
       checks++;
       foreach (hits[i]) begin
-        if (hits[i] < 50) fail($sformatf("channel %0d: only %0d hits in drift window %0d", channel, hits[i], i));
+        if (hits[i] < 50)
+          env.fail($sformatf("channel %0d: only %0d hits in drift window %0d", channel, hits[i], i
+                   ));
       end
-      if (rms[0] > bound) fail($sformatf("channel %0d: error %.1f LSB before the drift", channel, rms[0]));
-      if (rms[1] <= bound) fail($sformatf("channel %0d: the drift did not show (%.1f LSB)", channel, rms[1]));
-      if (rms[2] > bound) fail($sformatf("channel %0d: error %.1f LSB after the refresh", channel, rms[2]));
+      if (rms[0] > bound)
+        env.fail($sformatf("channel %0d: error %.1f LSB before the drift", channel, rms[0]));
+      if (rms[1] <= bound)
+        env.fail($sformatf("channel %0d: the drift did not show (%.1f LSB)", channel, rms[1]));
+      if (rms[2] > bound)
+        env.fail($sformatf("channel %0d: error %.1f LSB after the refresh", channel, rms[2]));
     end
   endtask
 
   task automatic test_drift();
     // Poisson bursts at this rate can fill a FIFO; every loss must still be counted
-    board.expect_no_loss = 1'b0;
-    sink.ready_percent = 95;
+    env.board.expect_no_loss = 1'b0;
+    env.sink.ready_percent = 95;
     cal.loose_fine_check = 1'b0;
     poll_status = 1'b1;
     drift_log2 = 13;
@@ -804,17 +956,17 @@ module tb_tdc_cal;
       poisson_feed(channel, frame_start(2), frame_start(40), 90.0, 600.0, 2500.0);
     end
     wait_swaps(2, 20 * FRAME);
-    wait_count(count + 3000);
-    drift_start = count;
+    env.wait_count(env.count + 3000);
+    drift_start = env.count;
     for (int step = 1; step <= 4; step++) begin
-      wait_count(count + 64);
-      line.set_temperature(1.0 + 0.01 * real'(step));
+      env.wait_count(env.count + 64);
+      env.line.set_temperature(1.0 + 0.01 * real'(step));
     end
-    drift_done = count;
+    drift_done = env.count;
     wait_swaps(4, 20 * FRAME);
-    wait_count(count + 4000);
-    gen.restart();
-    finish(count / FRAME + 2, model.epoch);
+    env.wait_count(env.count + 4000);
+    env.gen.restart();
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
   // Calibration accuracy target: one table of 2^14 codes at uniform
@@ -822,35 +974,36 @@ module tb_tdc_cal;
   task automatic test_accuracy();
     localparam int HITS_LOG2 = 14;
     longint boundary;
-    board.expect_no_loss = 1'b1;
-    sink.ready_percent = 80;
-    line.bubble_percent = 30;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent   = 80;
+    env.line.bubble_percent  = 30;
     write_reg(IRQ_ENABLE, 32'(1 << TABLE_SWAP));
     watch_swaps = 1'b1;
 
     // P0 measured first, so that edges at tap 0 come out in their own cycle
     set_calibration(FROZEN, HITS_LOG2);
-    wait_count(frame_start(1) + 100);
+    env.wait_count(frame_start(1) + 100);
     configure(8'h01, 1, 1'b0);
     for (int pulse = 0; pulse < 16; pulse++) begin
-      void'(gen.pulse_at_code(0, frame_start(2) + 100 + 60 * pulse, 1 + pulse % 2, 20.0 * PERIOD_PS));
+      void'(env.gen.pulse_at_code(0, frame_start(2) + 100 + 60 * pulse, 1 + pulse % 2,
+                                  20.0 * PERIOD_PS));
     end
-    wait_count(frame_start(2) + 1200);
+    env.wait_count(frame_start(2) + 1200);
     set_calibration(CONTINUOUS, HITS_LOG2);
 
     // Uniform phases from here on
-    gen.start_guard_ps = 0.0;
-    gen.allow_late = 1'b1;
+    env.gen.start_guard_ps = 0.0;
+    env.gen.allow_late = 1'b1;
     exact_round('{0}, 8'h01, HITS_LOG2, 1'b0, 0);
-    boundary = (count / FRAME + 1) * FRAME;
+    boundary = (env.count / FRAME + 1) * FRAME;
     set_calibration(FROZEN, HITS_LOG2);
     cal.abandon();
-    wait_count(boundary + 100);
+    env.wait_count(boundary + 100);
     accuracy_channel = 0;
     accuracy_log2 = HITS_LOG2;
-    accuracy_from = count;
-    sweep_codes(0, count + 50, 0, line.p0_of(0) - 1, 8);
-    finish(count / FRAME + 2, model.epoch);
+    accuracy_from = env.count;
+    sweep_codes(0, env.count + 50, 0, env.line.p0_of(0) - 1, 8);
+    finish(env.count / FRAME + 2, env.model.epoch);
   endtask
 
   task automatic run_test(string name);
@@ -860,6 +1013,7 @@ module tb_tdc_cal;
       "timeout": test_timeout();
       "disable": test_disable();
       "resolution": test_resolution();
+      "resolution_stall": test_resolution_stall();
       "reset": test_reset();
       "frozen_bypass": test_frozen_bypass();
       "random": test_random();
@@ -871,23 +1025,15 @@ module tb_tdc_cal;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "exact";
-    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    env.max_cycles = 600000;
     apb_lock = new(1);
-    bfm = new(apb);
-    sink = new(axis);
-    stream = new(sink);
-    line = new(NUM_CHANNELS, NUM_TAPS);
-    model = new(NUM_CHANNELS);
+    env.build();
     cal = new(NUM_CHANNELS, NUM_TAPS);
-    model.cal = cal;
-    board = new(model, stream);
-    gen = new(line);
+    env.model.cal = cal;
     // Codes stay clear of the span, where a metastable tap could make an
     // edge look late
-    gen.start_guard_ps = 30.0;
+    env.gen.start_guard_ps = 30.0;
     fork
-      sink.run();
-      stream.run();
       swap_monitor();
       status_poller();
     join_none

@@ -896,7 +896,7 @@ module tb_tdc_trig #(
   // Windows of 40 cycles that start 0 to 12 cycles into a frame or into a
   // 128-cycle slot of the time index, and are scanned a few tens of cycles
   // later. Hits run for eight frames, so the index holds an older entry for
-  // every slot (C1).
+  // every slot.
   task automatic test_boundary_scan();
     cycle_list_t cycles;
     env.board.expect_no_loss = 1'b1;
@@ -914,7 +914,7 @@ module tb_tdc_trig #(
   endtask
 
   // The buffer overflows in TOT mode, with pulses at 10 MHz and a stall of
-  // 8,000 cycles while triggers keep coming (C1). Every loss is counted,
+  // 8,000 cycles while triggers keep coming. Every loss is counted,
   // events close within their bound, and once the overload has left the
   // latency span nothing is lost.
   task automatic test_full_buffer();
@@ -953,7 +953,7 @@ module tb_tdc_trig #(
   endtask
 
   // Ten triggers 150 cycles apart at TRIG_LAT 5750 wait behind a stall of
-  // 12,000 cycles (C2). The last events are read more than 16,384 cycles
+  // 12,000 cycles. The last events are read more than 16,384 cycles
   // after their window start. Hits lie only in windows, and every one
   // must be sent once in each of its events or counted lost.
   task automatic test_stall_queue();
@@ -979,7 +979,7 @@ module tb_tdc_trig #(
   endtask
 
   // Fourteen triggers wait behind a stall when the readout changes to
-  // TRIGGERLESS (C4). Their events are sent before the frames, and no event
+  // TRIGGERLESS. Their events are sent before the frames, and no event
   // number comes again in the next triggered period. Short pulses then run
   // through the drain of the queue, where the trigger unit goes idle, and a
   // long pulse spans the change back to TRIGGERED. Each must be counted once.
@@ -1080,14 +1080,16 @@ module tb_tdc_trig #(
   // Windows at the largest TRIG_LAT and TRIG_WIN, cut at the boundary where
   // triggered readout starts and read thousands of cycles after it, in LEAD
   // mode at 2 MHz, inside the lossless limit. With +STALL_CYCLES=N the
-  // stream stalls from just before the second trigger. With +RATE=4 the
-  // buffer is full by then, so hits may be lost but must be counted, and
-  // the rate drops to 1 MHz from frame 4 so that every loss is reported in
-  // an event trailer.
+  // stream stalls from just before the second trigger, and with +HALF the
+  // resolution changes at frame 3 while its event waits. Above 2 MHz
+  // (+RATE=N) the buffer fills, at 6 MHz before the second trigger, so hits
+  // may be lost but must be counted. The rate drops to 1 MHz from frame 4 so
+  // that every loss is reported in an event trailer.
   task automatic test_cut_late();
     cycle_list_t cycles;
     int stall_cycles = 0;
     real rate_mhz = 2.0;
+    bit half_from_3 = $test$plusargs("HALF");
     void'($value$plusargs("STALL_CYCLES=%d", stall_cycles));
     void'($value$plusargs("RATE=%f", rate_mhz));
     env.board.expect_no_loss = 1'b1;
@@ -1112,6 +1114,11 @@ module tb_tdc_trig #(
         frame_start(5) + 2500
     };
     start_triggers(cycles);
+    if (half_from_3) begin
+      env.wait_count(frame_start(2) + 6000);
+      env.write_reg(MODE, mode_value(1'b1, 0, 1'b1));
+      env.write_reg(APPLY, 32'd1);
+    end
     if (stall_cycles > 0) begin
       env.wait_count(frame_start(2) + 6500);
       env.sink.stall(stall_cycles);
