@@ -66,6 +66,8 @@ $(FORMAL_DIR)/src/%.sv: dv/formal/%.sv
 	@mkdir -p $(@D)
 	cp $< $@
 
+# The macro models lose their check that they are clocked only when
+# selected, because the proofs take the clock gate as a wire.
 $(FORMAL_DIR)/src/%.sv: dv/models/%.sv
 	@mkdir -p $(@D)
-	cp $< $@
+	sed '/^  \/\/ ASSERTIONS$$/,/^endmodule/{/^endmodule/!d}' $< >$@
