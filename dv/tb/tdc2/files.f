@@ -11,3 +11,4 @@ dv/env/tw_top_pkg.sv
 dv/env/tw_tdc_env.sv
 dv/tb/tdc2/tb_tdc2.sv
 -f dv/formal/checkers.f
+-f dv/coverage/cover.f

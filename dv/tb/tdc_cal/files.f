@@ -10,3 +10,5 @@ dv/env/tw_model_pkg.sv
 dv/env/tw_top_pkg.sv
 dv/env/tw_tdc_env.sv
 dv/tb/tdc_cal/tb_tdc_cal.sv
+-f dv/coverage/cover.f
+-f dv/formal/checkers.f

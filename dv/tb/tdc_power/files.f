@@ -11,3 +11,5 @@ dv/env/tw_top_pkg.sv
 dv/env/tw_power_pkg.sv
 dv/env/tw_tdc_env.sv
 dv/tb/tdc_power/tb_tdc_power.sv
+-f dv/coverage/cover.f
+-f dv/formal/checkers.f

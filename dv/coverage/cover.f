@@ -1,0 +1,2 @@
+dv/coverage/tw_cover_points.sv
+dv/coverage/tw_cover_binds.sv
