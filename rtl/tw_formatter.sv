@@ -149,9 +149,10 @@ module tw_formatter #(
 
   // The reset is synchronous, so the valid register still holds its value in
   // the first cycle of a reset. The mask keeps the stream quiet in that cycle.
+  // The last flag has no reset of its own and follows the valid.
   assign o_axis_tdata  = main_word_r;
   assign o_axis_tvalid = main_valid_r && i_rst_n;
-  assign o_axis_tlast  = main_last_r;
+  assign o_axis_tlast  = main_last_r && o_axis_tvalid;
 
   // ASSERTIONS
   axis_stable :
