@@ -114,6 +114,7 @@ module tw_group #(
         .i_clk_front (channel_clk[channel]),
         .i_clk_fifo  (group_clk),
         .i_rst_n     (i_rst_n),
+        .i_test_mode (i_test_mode),
         .i_count     (count16),
         .i_snapshot  (i_snapshot[channel*NUM_TAPS+:NUM_TAPS]),
         .i_cfg       (fe_cfg[channel]),
