@@ -11,7 +11,7 @@ KIT_SEQ_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RV
 .PHONY: ci lint elab synth mutants mutants-draw
 
 ci:
-	@$(MAKE) --no-print-directory -k lint test elab mutants
+	@$(MAKE) --no-print-directory -k lint test elab coverage formal mutants
 
 # LINT
 LINT_CHECKS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) \
