@@ -5,7 +5,9 @@ The microarchitecture was reviewed before any RTL was written, by reviewers
 who had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
 plan later added R14 to R18, and changes made during the RTL work
-added R19 to R22. Each row gives the failing case, its severity,
+added R19 to R22. The redesign of the time index, the triggered budget and
+the power structure had its own review, which added C1 to C4, and the faults
+found while building it are R23 to R28. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
 ``+TEST`` case.
@@ -115,10 +117,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        (16-trigger bursts at 4 MHz, events within their close bound, losses
        counted), burst_lossless (the same at 2 MHz, no hit lost) and
        burst_drop (the seventeenth trigger dropped and counted).
-       burst_strict, the 4 MHz bursts with no loss allowed, fails and is a
-       known issue: each event's scan reads from its window start to the
-       newest hit, so queued events stretch the buffer's live span
-       beyond 512 hits
+       burst_strict (two 4 MHz bursts, no hit lost); tdc_trig64 burst (the
+       same on 64 channels, every loss counted, events within their bound)
    * - R11
      - TRIG_LAT 5750 at 8 MHz per channel needs about 640 live hits per
        group against 512 entries.
@@ -232,8 +232,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - The stale horizon is never later than the start of the oldest
        window not yet released, and a group uses it only once it has read
        every released window.
-     - Trigger unit design; tdc_trig late_end and frame_cross (TRIG_WIN
-       above TRIG_LAT, no hit lost)
+     - Trigger unit design; group_buffer windows_held_horizon and
+       windows_late_end (fail when the horizon is not held back); tdc_trig
+       late_end and frame_cross (TRIG_WIN above TRIG_LAT, no hit lost)
    * - R22
      - The stream is stalled for many frames while the host toggles the
        readout mode at every boundary. Every switch takes a place in the
@@ -242,3 +243,105 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - The queue has 32 places of which triggers may take 16. A switch
        that finds it full takes effect at the next boundary with a place.
      - Assertion on the queue (no overflow); no test
+   * - C1
+     - An index word holding both a slot's start pointer and its passed
+       pointer is written about 80 cycles into the next slot, but the next
+       frame's scan reads it about 15 cycles after the boundary and finds
+       the word of 256 slots earlier. With the buffer full the queue of
+       waiting start pointers outgrows its bound.
+     - High
+     - The index holds only start pointers, loaded in each slot's first
+       cycle with a flag that says whether span completion had passed the
+       slot's start. An entry is used only when it was loaded for the slot
+       asked, otherwise the scan starts at the head. Frame ends and window
+       stops are latched live.
+     - group_buffer boundary_scan, short_path and windows_tot (fail when
+       entries are loaded late and used unchecked); tdc8 boundary_scan;
+       tdc_trig boundary_scan and full_buffer
+   * - C2
+     - Ten triggers at TRIG_LAT 5750 with the stream stalled for 12,000
+       cycles. Event 8 looks up its window start after the slot was
+       rewritten, and the head frees the live hits of events 9 and 10
+       uncounted.
+     - High
+     - A group reads a window's start pointer when the window is released
+       and holds start and stop pointers for up to 16 windows. The head
+       follows the oldest held start.
+     - group_buffer windows_long_stall (stalls of up to 40,000 cycles with
+       16 held windows); tdc_trig stall_queue (ten queued triggers, 12,000
+       cycles of stall, every matched hit sent once or counted)
+   * - C3
+     - Assembler registers that load on valid records only freeze P0 and
+       S at TDL_SPAN, because an image makes no record, and a LEAD-mode
+       falling edge leaves the line level stale.
+     - High
+     - The tracking state loads with every snapshot that holds a
+       transition, a level change or a new configuration, and only then.
+       Record registers load on valid records, and a pulse's age is the
+       count minus a base stored at its start.
+     - edge_assembler span_mismatch (TDL_SPAN 300 against a 306-tap span,
+       images at 307) and its quiet-snapshot assertions; tdc8
+       span_below_tdl_span (LEAD pulses, every hit exact)
+   * - C4
+     - A trigger unit that holds every register in triggerless mode, with
+       14 triggers queued at the change, cannot pop its queue as events
+       close, and a frozen synchronizer can report a false edge on waking.
+     - Medium
+     - The unit goes idle only when it and the configuration are
+       triggerless and every reader has read every item. It wakes at every
+       frame start. The synchronizer, the edge detector and the event
+       number stay on the free clock, because a trigger in triggerless mode
+       still takes its number.
+     - Trigger unit idle assertions; tdc_trig mode_queue (14 queued events
+       at the change) and mode_queue_lead (pulses across the idle entry and
+       exit, TRIG_COUNT exact, no event number repeated)
+   * - R23
+     - A hit converted at the old resolution and still queued after a
+       resolution change's clearing pass is sampled by the new collection.
+     - Medium
+     - Records carry the resolution of their snapshot, and the engine takes
+       a code only when it matches the collection's.
+     - cd_engine stale_tag and stale_random; cd_engine_two_channel
+       stale_tag; tdc_cal resolution_stall
+   * - R24
+     - A switch from half to full resolution while the odd half's clock is
+       closed leaves the odd registers stale for the first full-resolution
+       snapshot.
+     - High
+     - The odd taps' mask, the odd half's gate and its forced load all
+       follow the configuration that travels with the snapshot.
+     - encoder (back-to-back resolution switches with the odd clock closed
+       and open); tdc8 resolution_switch and resolution_switch_idle
+   * - R25
+     - A channel's clock closes while an encoder stage or the assembler
+       still holds a transition. The in-flight check saw only the
+       assembler's output register.
+     - Medium
+     - Every encoder stage and the assembler report busy, and the power
+       controller's assertion covers them all.
+     - tdc_power and the tdc8 idle runs with the assertion on
+   * - R26
+     - RAM macros clocked every cycle draw their access energy whether
+       selected or not, and a 1R1W macro whose clock closes between reads
+       could lose the read data its user expects to hold.
+     - Medium
+     - Each macro row and port is clocked through the clock gate wrapper
+       enabled by its own select. Its output register keeps the last read
+       data, and the models assert they are clocked only when selected.
+     - table_store, cd_engine and group_buffer; the models' assertion in
+       every top-level test; make power
+   * - R27
+     - TRIG_WIN above TRIG_LAT with a group's buffer full. A record before
+       a held window's end waits at the buffer entry until it ages out,
+       while the group's other records wait or are dropped.
+     - Medium
+     - While the buffer is blocked by a held window whose end has not
+       passed, such a record is dropped and counted at once.
+     - group_buffer windows_blocked; tdc_trig late_full, full_early and
+       full_early_stall
+   * - R28
+     - Started from an unknown state, the stream's last flag stays unknown
+       for nine cycles after reset, because its register has no reset.
+     - Medium
+     - The last flag is qualified by the stream's valid.
+     - make gate (reset run on the synthesized netlist)
