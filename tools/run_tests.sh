@@ -8,7 +8,8 @@
 # A run that prints "PYCHECK" has written +OUT_FILE for dv/tb/NAME/check.py,
 # which must then exist, exit 0 and print "TB PASS" as well.
 # Verilator builds count line, branch and cover-point coverage unless
-# COVERAGE=0, and each run writes its counts to BUILD_DIR/coverage.
+# COVERAGE=0 or a file dv/tb/NAME/coverage_off (which gives the reason), and
+# each run writes its counts to BUILD_DIR/coverage.
 # SIMULATORS="verilator" (or "poppy") runs one of the two only.
 # A run named in dv/tb/NAME/known_failing.txt ("RUN_NAME reason" a line) is a
 # test that fails on a known issue: it still runs, and a failure is reported
@@ -27,11 +28,12 @@ build_jobs=$((jobs < 4 ? jobs : 4))
 build_slots=$(((jobs + 3) / 4))
 
 build_verilator() {
-  local tb=$1 dir=$build/verilator/$1
+  local tb=$1 dir=$build/verilator/$1 counters=$coverage_options
   mkdir -p "$dir"
+  [ ! -f dv/tb/"$tb"/coverage_off ] || counters=""
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "$build_jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
-    -Mdir "$dir" -o sim $coverage_options ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
+    -Mdir "$dir" -o sim $counters ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
 }
 
 run_one() {
