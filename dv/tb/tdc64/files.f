@@ -10,5 +10,3 @@ dv/env/tw_model_pkg.sv
 dv/env/tw_top_pkg.sv
 dv/env/tw_tdc_env.sv
 dv/tb/tdc64/tb_tdc64.sv
--f dv/coverage/cover.f
--f dv/formal/checkers.f

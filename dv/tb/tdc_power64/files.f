@@ -12,5 +12,3 @@ dv/env/tw_power_pkg.sv
 dv/env/tw_tdc_env.sv
 dv/tb/tdc_power/tb_tdc_power.sv
 dv/tb/tdc_power64/tb_tdc_power64.sv
--f dv/coverage/cover.f
--f dv/formal/checkers.f

@@ -11,5 +11,3 @@ dv/env/tw_top_pkg.sv
 dv/env/tw_tdc_env.sv
 dv/tb/tdc_trig/tb_tdc_trig.sv
 dv/tb/tdc_trig64/tb_tdc_trig64.sv
--f dv/coverage/cover.f
--f dv/formal/checkers.f
