@@ -308,6 +308,17 @@ class tw_ref_model;
     p0_measured[channel] = 1'b1;
   endfunction
 
+  // A readout switch applied for one boundary that found the readout queue
+  // full acts from a later boundary instead
+  function void defer_readout(longint boundary, longint later);
+    bit held = cfg_at(boundary - 1).triggered;
+    tw_cfg next = change_at(later);
+    next.triggered = cfg_at(boundary).triggered;
+    for (int i = 0; i < schedule.size(); i++) begin
+      if (schedule_from[i] >= boundary && schedule_from[i] < later) schedule[i].triggered = held;
+    end
+  endfunction
+
   // TRIGGERS AND WINDOWS
   // A trigger that rose at the pin during the given cycle
   function tw_trigger_event add_trigger(longint cycle);

@@ -7,6 +7,7 @@ class tw_scoreboard;
   int max_reports = 20;
   localparam longint EVENT_STAMP_SPAN = 2 ** 20;
   bit expect_no_loss;
+  bit mixed_loss;  // losses of one readout mode may be reported in trailers of the other
 
   // RESULTS
   int received;
@@ -180,7 +181,7 @@ class tw_scoreboard;
     foreach (lost_in_epoch[epoch]) begin
       if (!missing_in_epoch.exists(epoch)) missing_in_epoch[epoch] = 0;
       trailer_lost += lost_in_epoch[epoch];
-      if (lost_in_epoch[epoch] != missing_in_epoch[epoch]) begin
+      if (!mixed_loss && lost_in_epoch[epoch] != missing_in_epoch[epoch]) begin
         report($sformatf(
                "epoch %0d: trailers count %0d lost hits, %0d expected hits missing",
                epoch,

@@ -33,6 +33,7 @@ module tb_tdc_trig #(
   longint stall_end = -1;
   int first_epoch;
   longint triggers_fired;  // pulses since the last reset
+  bit switches_queued;  // readout switches share the trigger FIFO, so the test checks drops itself
 
   // QUIET LINES
   // An idle line shows zeros, so long quiet stretches skip the line and
@@ -404,7 +405,7 @@ module tb_tdc_trig #(
     note_trailers();
     check_frames_sent();
     check_stream_order();
-    check_drops();
+    if (!switches_queued) check_drops();
     if (check_close) check_close_bound();
     foreach (env.board.dropped[i]) begin
       if (env.board.dropped[i].epoch == env.model.epoch) dropped++;
@@ -1132,6 +1133,142 @@ module tb_tdc_trig #(
     finish(rate_mhz <= 2.0);
   endtask
 
+  // The stream stops in a busy triggerless frame, and the host then toggles
+  // the readout mode at 20 boundaries in a row with triggers in three of the
+  // triggered frames. Nothing leaves the queue, so the switches count against
+  // the 16 trigger places and the 20th switch finds all 32 places taken. It
+  // must act at the first boundary after the release instead, and the block
+  // must then run without loss.
+  task automatic test_queue_full();
+    localparam int QUEUE_PLACES = 32;
+    localparam int SWITCHES = 20;
+    localparam int LATENCY = 1000;
+    localparam int WINDOW = 575;
+    longint stall_start = frame_start(2) + 100;
+    longint held_boundary = frame_start(2 + SWITCHES);
+    longint release_count = held_boundary + 600;
+    longint taken_boundary = frame_start(3 + SWITCHES);
+    longint last_frame = 3 + SWITCHES + 3;
+    int triggers_in[int];
+    int places = 0;
+    int kept = 0;
+    int sent_before = 0;
+    int first_after = -1;
+    bit numbers_seen[longint];
+    cycle_list_t stall_triggers;
+
+    env.board.expect_no_loss = 1'b1;
+    env.board.mixed_loss = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    env.max_cycles = 200000;
+    switches_queued = 1'b1;
+    check_close = 1'b1;
+    fast_quiet = 1'b1;
+    triggers_in[3] = 7;
+    triggers_in[5] = 8;
+    triggers_in[7] = 3;
+
+    // Triggerless from frame 1
+    env.write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
+    if (NUM_CHANNELS > 32) env.write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
+    env.write_reg(MODE, mode_value(1'b0, 0, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    env.write_reg(TRIG_LAT, 32'(LATENCY));
+    env.write_reg(TRIG_WIN, 32'(WINDOW));
+
+    // Hits on four channels, a burst in the blocked frame
+    for (int channel = 0; channel < NUM_CHANNELS; channel += 2) begin
+      void'(env.gen.poisson(channel, frame_start(1) + 50, frame_start(last_frame + 2), 0.4, 1000.0,
+                            20000.0));
+    end
+    hits(ALL_CHANNELS, frame_start(2) + 300, frame_start(2) + 1800, 6.0);
+
+    env.wait_count(stall_start);
+    env.sink.stall(int'(release_count - stall_start));
+    note_stall(stall_start, release_count - stall_start);
+
+    // One switch at every boundary, triggers mid-frame
+    foreach (triggers_in[frame]) begin
+      hits_around(frame_start(frame) + 1200 - LATENCY + 250);
+      for (int i = 0; i < triggers_in[frame]; i++) begin
+        stall_triggers.push_back(frame_start(frame) + 1200 + 350 * i);
+      end
+    end
+    start_triggers(stall_triggers);
+    for (int switch_index = 1; switch_index <= SWITCHES; switch_index++) begin
+      env.wait_count(frame_start(2 + switch_index) - 1500);
+      env.write_reg(MODE, mode_value(switch_index % 2 == 1, 0, 1'b0));
+      env.write_reg(APPLY, 32'd1);
+    end
+    if (env.count >= held_boundary - 100) env.fail("last switch written too late");
+    env.model.defer_readout(held_boundary, taken_boundary);
+
+    // Normal readout after the release
+    env.wait_count(frame_start(last_frame - 1) - 1500);
+    env.write_reg(MODE, mode_value(1'b1, 0, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    start_triggers(random_times(
+                   frame_start(last_frame - 1) + 1200, frame_start(last_frame + 1), 600, 1500));
+    env.wait_count(frame_start(last_frame + 1) + 2000);
+    allow_loss_before(taken_boundary);
+    last_event(60000);
+    env.stream.poll();
+    env.board.link_events(first_epoch, env.model.epoch);
+
+    // QUEUE PLACES
+    // Each switch from the first boundary of the stall takes a place, and a
+    // trigger is kept only while fewer than 16 places are taken.
+    foreach (env.model.triggers[i]) begin
+      tw_trigger_event trigger_item = env.model.triggers[i];
+      bit expect_kept;
+      if (trigger_item.epoch != env.model.epoch || !trigger_item.triggered) continue;
+      if (trigger_item.cycle < frame_start(3) || trigger_item.cycle >= release_count) continue;
+      places = kept + int'((trigger_item.cycle - frame_start(2)) / FRAME);
+      expect_kept = places < TRIGGER_FIFO;
+      if (expect_kept) kept++;
+      if ((trigger_item.received != null) != expect_kept) begin
+        env.fail($sformatf(
+                 "%s %s with %0d places taken",
+                 trigger_item.describe(),
+                 expect_kept ? "dropped" : "kept",
+                 places
+                 ));
+      end
+    end
+    places = kept + SWITCHES - 1;
+    if (places != QUEUE_PLACES) env.fail($sformatf("%0d places taken at the held switch", places));
+
+    // WHERE THE HELD SWITCH ACTED
+    foreach (env.stream.frames[i]) begin
+      tw_frame frame = env.stream.frames[i];
+      if (frame.epoch != env.stream.epoch) continue;
+      if (frame.is_event) begin
+        if (numbers_seen.exists(longint'(frame.number))) begin
+          env.fail($sformatf("event %0d sent twice", frame.number));
+        end
+        numbers_seen[longint'(frame.number)] = 1'b1;
+        continue;
+      end
+      if (frame.number >= held_boundary / FRAME && frame.number < taken_boundary / FRAME) begin
+        sent_before++;
+      end
+      if (frame.number >= taken_boundary / FRAME && first_after < 0)
+        first_after = int'(frame.number);
+    end
+    $display(
+        "RESULT queue_full: %0d triggers kept in the stall, switch held from frame %0d acted at frame %0d",
+        kept, held_boundary / FRAME, first_after);
+    if (sent_before != 0)
+      env.fail($sformatf("%0d frames sent while the switch was held", sent_before));
+    if (first_after != taken_boundary / FRAME) begin
+      env.fail(
+          $sformatf(
+          "first frame after the held switch is %0d, %0d due", first_after, taken_boundary / FRAME
+          ));
+    end
+    finish(1'b0);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "bringup": test_bringup();
@@ -1155,6 +1292,7 @@ module tb_tdc_trig #(
       "mode_queue": test_mode_queue();
       "late_full": test_late_full();
       "cut_late": test_cut_late();
+      "queue_full": test_queue_full();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
