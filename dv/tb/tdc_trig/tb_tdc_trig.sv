@@ -1136,9 +1136,10 @@ module tb_tdc_trig #(
   // The stream stops in a busy triggerless frame, and the host then toggles
   // the readout mode at 20 boundaries in a row with triggers in three of the
   // triggered frames. Nothing leaves the queue, so the switches count against
-  // the 16 trigger places and the 20th switch finds all 32 places taken. It
-  // must act at the first boundary after the release instead, and the block
-  // must then run without loss.
+  // the 16 trigger places and the 20th switch finds all 32 places taken. The
+  // release comes 3,500 cycles before the next boundary, far more than the
+  // rest of the blocked frame needs to leave, so the held switch must act
+  // there. The block must then run without loss.
   task automatic test_queue_full();
     localparam int QUEUE_PLACES = 32;
     localparam int SWITCHES = 20;
@@ -1176,7 +1177,7 @@ module tb_tdc_trig #(
     env.write_reg(TRIG_LAT, 32'(LATENCY));
     env.write_reg(TRIG_WIN, 32'(WINDOW));
 
-    // Hits on four channels, a burst in the blocked frame
+    // Hits on the even channels, a burst in the blocked frame
     for (int channel = 0; channel < NUM_CHANNELS; channel += 2) begin
       void'(env.gen.poisson(channel, frame_start(1) + 50, frame_start(last_frame + 2), 0.4, 1000.0,
                             20000.0));
