@@ -41,7 +41,7 @@ module tw_group_buffer #(
 
   // WIDTHS AND TYPES
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam int PTR_W = ADDR_W + 1;  // one wrap bit over the RAM address
+  localparam int PTR_W = $clog2(INDEX_SLOTS * INDEX_STEP + DEPTH);  // outlasts the time index
   localparam int STAMP_W = tw_pkg::BUF_STAMP_W;
   localparam int SHORT_W = tw_pkg::STAMP_W;
   localparam int STEP_W = $clog2(INDEX_STEP);
