@@ -34,6 +34,7 @@ module tb_group_buffer;
   longint count_start = 0;  // count after reset, to put the stamp wrap inside a run
   int never_full = 0;  // fail when the buffer ever refuses a hit
   int stale_hold = 1;  // the stale horizon stops at the oldest window not yet released
+  int stale_lag = 0;  // extra cycles the stale horizon trails by, as after a TRIG_LAT rise
   int trig_burst = 0;  // a trigger every eight cycles while a stall lasts
   int blocked_drop = 1;  // drop records held back by a blocked buffer, as the group does
   int expect_blocked = 0;
@@ -344,7 +345,7 @@ module tb_group_buffer;
       if (stale_hold != 0 && pending_q.size() != 0 && pending_q[0].start < horizon) begin
         horizon = pending_q[0].start;
       end
-      stale_stamp = BUF_STAMP_W'(horizon);
+      stale_stamp = BUF_STAMP_W'(horizon - stale_lag);
     end
   endtask
 
@@ -543,6 +544,7 @@ module tb_group_buffer;
     void'($value$plusargs("count_start=%d", count_start));
     void'($value$plusargs("never_full=%d", never_full));
     void'($value$plusargs("stale_hold=%d", stale_hold));
+    void'($value$plusargs("stale_lag=%d", stale_lag));
     void'($value$plusargs("trig_burst=%d", trig_burst));
     void'($value$plusargs("blocked_drop=%d", blocked_drop));
     void'($value$plusargs("expect_blocked=%d", expect_blocked));
