@@ -7,7 +7,7 @@ through it and reported the faults they could show. A second review of the
 plan later added R14 to R18, and changes made during the RTL work
 added R19 to R22. The redesign of the time index, the triggered budget and
 the power structure had its own review, which added C1 to C4, and the faults
-found while building it are R23 to R28. Each row gives the failing case, its severity,
+found while building it are R23 to R30. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
 ``+TEST`` case.
@@ -345,3 +345,15 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Medium
      - The last flag is qualified by the stream's valid.
      - make gate (reset run on the synthesized netlist)
+   * - R29
+     - Triggered readout after more than 1,024 hits of a group went
+       through the buffer within the stale horizon (triggerless
+       calibration traffic, then a switch to triggered readout). The
+       buffer pointers repeat every 1,024 writes, so an index entry more
+       than a pointer lap old looks live, and the head jumps over a held
+       window's hits, which are neither sent nor counted.
+     - High
+     - The buffer pointers cover the index span plus the buffer depth (15
+       bits), so an entry old enough to alias is never read.
+     - group_buffer windows_stale_lag (fails with 10-bit pointers); tdc_cal
+       resolution_stall
