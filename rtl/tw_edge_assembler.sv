@@ -70,12 +70,18 @@ module tw_edge_assembler #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enc_a   <= '0;
-      cfg_a   <= '0;
-      stamp_a <= '0;
+      enc_a <= '0;
+      cfg_a <= '0;
     end else if (load_a) begin
-      enc_a   <= i_enc;
-      cfg_a   <= i_cfg;
+      enc_a <= i_enc;
+      cfg_a <= i_cfg;
+    end
+  end
+
+  // The stamp is data behind snap_valid_a and is left out of reset, which
+  // keeps the reset tree off its load path.
+  always_ff @(posedge i_clk) begin
+    if (load_a) begin
       stamp_a <= i_count - STAMP_OFFSET;
     end
   end
@@ -111,19 +117,21 @@ module tw_edge_assembler #(
   // An image lies one period beyond its edge, which is P0 taps for an edge
   // near tap 0 and S taps on average. With uneven bins the distance moves
   // between the two along the line, so the window spans both plus the INL.
-  // The window is added to this snapshot's positions one snapshot ahead, so
-  // that the classification only compares. It still holds for the next
-  // snapshot whenever that one has a previous edge to match: a lone image that
-  // moves S or P0 leaves no new edge behind, and a TDL_SPAN or resolution
-  // change in the next snapshot takes the window from i_cfg instead. A quiet
-  // snapshot in between clears the previous edges, so the window is unused.
+  // The window is set from this snapshot's state and checked against the
+  // snapshot arriving at i_enc in the same cycle, so that stage B only reads
+  // registered flags. It still holds for the next snapshot whenever that one
+  // has a previous edge to match: a lone image that moves S or P0 leaves no
+  // new edge behind, and a TDL_SPAN or resolution change in the next snapshot
+  // takes the window from i_cfg instead. A quiet snapshot in between clears
+  // the previous edges, so the flags are unused.
   logic                      low_from_p0;
   logic                      high_from_p0;
   logic                      restart_next;
   logic        [ CODE_W-1:0] low_base;
   logic        [ CODE_W-1:0] high_base;
-  logic signed [BOUND_W-1:0] image_low_r  [2];  // per previous position, [0] nearest tap 0
-  logic signed [BOUND_W-1:0] image_high_r [2];
+  logic signed [BOUND_W-1:0] low_limit;
+  logic signed [BOUND_W-1:0] high_limit;
+  logic        [        1:0] in_window_r  [2];  // [new position][previous position]
 
   // P0 is compared with the measured span only, because a valid P0 excludes
   // a restart. The compare then runs beside the restart decode.
@@ -133,14 +141,21 @@ module tw_edge_assembler #(
   assign low_base = restart_next ? i_cfg.tdl_span : low_from_p0 ? p0 : span;
   assign high_base = restart_next ? i_cfg.tdl_span : high_from_p0 ? p0 : span;
 
+  assign low_limit = $signed({3'b000, low_base}) - TOL;
+  assign high_limit = $signed({3'b000, high_base}) + TOL;
+
+  // The distance from the previous position is compared with the limits, so
+  // that the subtraction runs beside the base select instead of after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      image_low_r  <= '{default: '0};
-      image_high_r <= '{default: '0};
-    end else if (snap_valid_a) begin
-      for (int j = 0; j < 2; j++) begin
-        image_low_r[j]  <= $signed({3'b000, enc_a.pos[j]}) + $signed({3'b000, low_base}) - TOL;
-        image_high_r[j] <= $signed({3'b000, enc_a.pos[j]}) + $signed({3'b000, high_base}) + TOL;
+      in_window_r <= '{default: '0};
+    end else if (load_a) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          logic signed [BOUND_W-1:0] distance;
+          distance = $signed({3'b000, i_enc.pos[i]}) - $signed({3'b000, enc_a.pos[j]});
+          in_window_r[i][j] <= (distance >= low_limit) && (distance <= high_limit);
+        end
       end
     end
   end
@@ -150,12 +165,9 @@ module tw_edge_assembler #(
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      logic signed [BOUND_W-1:0] position;
-      position = $signed({3'b000, enc_a.pos[i]});
       match[i] = 1'b0;
       for (int j = 0; j < 2; j++) begin
-        if ((2'(j) < prev_count) && (position >= image_low_r[j]) &&
-            (position <= image_high_r[j])) begin
+        if ((2'(j) < prev_count) && in_window_r[i][j]) begin
           match[i] = enc_a.found[i];
         end
       end

@@ -946,11 +946,9 @@ module tb_edge_assembler;
   logic level_in_r;
   fe_cfg_t cfg_in_r;
   fe_cfg_t cfg_in_rr;
-  logic    [3:0][CODE_W+2:0] image_window;  // packed copy, as Verilator takes no unpacked array in $stable
+  logic    [3:0] image_window;  // packed copy, as Verilator takes no unpacked array in $stable
 
-  assign image_window = {
-    u_dut.image_high_r[1], u_dut.image_high_r[0], u_dut.image_low_r[1], u_dut.image_low_r[0]
-  };
+  assign image_window = {u_dut.in_window_r[1], u_dut.in_window_r[0]};
 
   assign quiet_in = (enc.found == '0) && !enc.more && !enc.err && (enc.level == level_in_r) &&
       (cfg == cfg_in_r) && (cfg == cfg_in_rr);
@@ -974,6 +972,8 @@ module tb_edge_assembler;
       u_dut.cfg_a
   ) && $stable(
       u_dut.stamp_a
+  ) && $stable(
+      image_window
   ));
 
   a_quiet_holds_tracking :
@@ -987,8 +987,6 @@ module tb_edge_assembler;
       u_dut.span_acc_r
   ) && $stable(
       u_dut.p0_acc_r
-  ) && $stable(
-      image_window
   ) && $stable(
       u_dut.edge_b
   ) && $stable(
