@@ -41,9 +41,34 @@ module tw_formatter #(
   // built apart and only their sum waits for the tag decode.
   logic [31:0] crc_data_term;
   logic [31:0] crc_state_term;
+  logic [31:0] crc_state_step;
+
+  // The state's term is taken from a constant matrix, one parity per bit,
+  // because the bit-serial form leaves synthesis a deep XOR chain from
+  // crc_r to crc_r.
+  function automatic logic [31:0][31:0] crc_state_rows();
+    logic [31:0][31:0] rows;
+    logic [31:0] image;
+    rows = '0;
+    for (int column = 0; column < 32; column++) begin
+      image = crc32_word(32'h1 << column, 64'h0);
+      for (int row = 0; row < 32; row++) begin
+        rows[row][column] = image[row];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam logic [31:0][31:0] CRC_STATE_ROWS = crc_state_rows();
+
+  always_comb begin
+    for (int row = 0; row < 32; row++) begin
+      crc_state_step[row] = ^(crc_r & CRC_STATE_ROWS[row]);
+    end
+  end
 
   assign crc_data_term = crc32_word(32'h0, i_word);
-  assign crc_state_term = in_header ? crc32_word(CRC_INIT, 64'h0) : crc32_word(crc_r, 64'h0);
+  assign crc_state_term = in_header ? crc32_word(CRC_INIT, 64'h0) : crc_state_step;
   assign crc_nxt = crc_state_term ^ crc_data_term;
 
   always_ff @(posedge i_clk) begin
