@@ -43,9 +43,8 @@ module tw_formatter #(
   logic [31:0] crc_state_term;
   logic [31:0] crc_state_step;
 
-  // The state's term is taken from a constant matrix, one parity per bit,
-  // because the bit-serial form leaves synthesis a deep XOR chain from
-  // crc_r to crc_r.
+  // Both terms are taken from constant matrices, one parity per bit,
+  // because the bit-serial form leaves synthesis deep XOR chains into crc_r.
   function automatic logic [31:0][31:0] crc_state_rows();
     logic [31:0][31:0] rows;
     logic [31:0] image;
@@ -59,15 +58,28 @@ module tw_formatter #(
     return rows;
   endfunction
 
+  function automatic logic [31:0][63:0] crc_data_rows();
+    logic [31:0][63:0] rows;
+    logic [31:0] image;
+    rows = '0;
+    for (int column = 0; column < 64; column++) begin
+      image = crc32_word(32'h0, 64'h1 << column);
+      for (int row = 0; row < 32; row++) begin
+        rows[row][column] = image[row];
+      end
+    end
+    return rows;
+  endfunction
+
   localparam logic [31:0][31:0] CRC_STATE_ROWS = crc_state_rows();
+  localparam logic [31:0][63:0] CRC_DATA_ROWS = crc_data_rows();
 
   always_comb begin
     for (int row = 0; row < 32; row++) begin
       crc_state_step[row] = ^(crc_r & CRC_STATE_ROWS[row]);
+      crc_data_term[row]  = ^(i_word & CRC_DATA_ROWS[row]);
     end
   end
-
-  assign crc_data_term = crc32_word(32'h0, i_word);
   assign crc_state_term = in_header ? crc32_word(CRC_INIT, 64'h0) : crc_state_step;
   assign crc_nxt = crc_state_term ^ crc_data_term;
 
