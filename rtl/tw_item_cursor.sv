@@ -23,6 +23,17 @@ module tw_item_cursor (
   // The queue shows a switch to events a few cycles after its boundary, so a
   // frame counts as decided only after this many cycles of it.
   localparam logic [CYCLE_W-1:0] DECIDE_CYCLE = CYCLE_W'(2 * TRIG_PUSH_LATENCY);
+  localparam int LOW_W = FRAME_W / 2;
+  localparam int HIGH_W = FRAME_W - LOW_W;
+
+  // The 40-bit increment is split in halves, and the high half is chosen
+  // after both halves are ready, so that no carry ripples across all bits.
+  function automatic logic [FRAME_W-1:0] frame_plus_one(input logic [FRAME_W-1:0] frame);
+    logic [ LOW_W-1:0] low;
+    logic [HIGH_W-1:0] high;
+    {high, low} = frame;
+    return {(&low) ? high + HIGH_W'(1) : high, low + LOW_W'(1)};
+  endfunction
 
   logic in_events_r;
   logic [FRAME_W-1:0] frame_r;
@@ -57,10 +68,10 @@ module tw_item_cursor (
     end else if (to_frames) begin
       in_events_r <= 1'b0;
       frame_r <= i_item.number;
-      frame_next_r <= i_item.number + 1'b1;
+      frame_next_r <= frame_plus_one(i_item.number);
     end else if (frame_valid && i_done) begin
       frame_r <= frame_next_r;
-      frame_next_r <= frame_next_r + 1'b1;
+      frame_next_r <= frame_plus_one(frame_next_r);
     end
   end
 
