@@ -91,6 +91,23 @@ module tw_group_arbiter #(
   // A head is young when it lies in the same epoch as the count at an offset
   // not above the count's, or in the epoch before at a larger offset. That is
   // one short magnitude compare instead of a full subtraction.
+  localparam int OFFSET_LOW_W = AGE_LIMIT_LOG2 / 2;
+  localparam int OFFSET_HIGH_W = AGE_LIMIT_LOG2 - OFFSET_LOW_W;
+
+  // The offset compare is written as two half-width compares joined at the
+  // end, because synthesis otherwise builds it as one carry chain on the
+  // path to the FIFO pops.
+  function automatic logic offset_not_above(input offset_t head_offset,
+                                            input offset_t count_offset);
+    logic [OFFSET_HIGH_W-1:0] head_high;
+    logic [ OFFSET_LOW_W-1:0] head_low;
+    logic [OFFSET_HIGH_W-1:0] count_high;
+    logic [ OFFSET_LOW_W-1:0] count_low;
+    {head_high, head_low}   = head_offset;
+    {count_high, count_low} = count_offset;
+    return (head_high < count_high) || ((head_high == count_high) && (head_low <= count_low));
+  endfunction
+
   logic [CHANNELS-1:0] aged;
   logic [CHANNELS-1:0] request;
   logic [CHANNELS-1:0] forward;
@@ -101,7 +118,7 @@ module tw_group_arbiter #(
       offset_t head_offset;
       logic    offset_reached;
       {head_epoch, head_offset} = i_head[ch].stamp;
-      offset_reached = head_offset <= offset;
+      offset_reached = offset_not_above(head_offset, offset);
       aged[ch] = i_head_valid[ch]
           && !((head_epoch == epoch && offset_reached)
           || (head_epoch == epoch_before_r && !offset_reached));
