@@ -110,7 +110,18 @@ module tw_trigger #(
   logic   [TRIG_LAT_W-1:0] lat_at_trigger;
   logic   [TRIG_WIN_W-1:0] win_at_trigger;
 
-  assign in_prev_frame  = count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY);
+  // Event number increment
+  // The high half takes its carry from an AND of the low half rather than
+  // from a 40-bit carry chain.
+  localparam int NUMBER_LOW_W = EVENT_W / 2;
+  localparam int NUMBER_HIGH_W = EVENT_W - NUMBER_LOW_W;
+
+  logic [NUMBER_HIGH_W-1:0] number_high_next;
+
+  assign number_high_next = (&number_r[NUMBER_LOW_W-1:0])
+      ? number_r[EVENT_W-1:NUMBER_LOW_W] + NUMBER_HIGH_W'(1) : number_r[EVENT_W-1:NUMBER_LOW_W];
+
+  assign in_prev_frame = count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY);
   assign lat_at_trigger = in_prev_frame ? prev_lat_r : i_trig_lat;
   assign win_at_trigger = in_prev_frame ? prev_win_r : i_trig_win;
 
@@ -121,7 +132,7 @@ module tw_trigger #(
     end else begin
       s1_valid_r <= o_trig_seen;
       if (o_trig_seen) begin
-        number_r <= number_r + 1'b1;
+        number_r <= {number_high_next, number_r[NUMBER_LOW_W-1:0] + NUMBER_LOW_W'(1)};
       end
     end
   end
