@@ -331,10 +331,12 @@ module tw_frame_merger #(
   emit_not_ahead_of_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !emit_lag[ITEM_SEQ_W-1]);
 
-  frame_numbers_step :
+  // Frames of a triggered period are not sent, so consecutive frame headers
+  // step by one only within a triggerless period.
+  frame_numbers_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send_header && header_seen_r && !seq_is_event && !last_was_event_r |->
-      header_word[FRAME_W-1:0] == last_number_r + 1'b1);
+      header_word[FRAME_W-1:0] > last_number_r);
 
   event_numbers_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
