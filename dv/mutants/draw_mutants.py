@@ -14,12 +14,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
 SEED = "tewkesbury-tdc mutants"
 
-# Packages and wrappers carry no unit logic.
+# Packages and wrappers carry no unit logic. The RAM wrappers select and gate
+# their macros' clocks, so they are drawn from.
 EXCLUDED_FILES = {
     "rtl/tw_pkg.sv",
     "rtl/tw_reg_pkg.sv",
-    "rtl/tw_ram_1rw.sv",
-    "rtl/tw_ram_1r1w.sv",
     "rtl/tw_clock_gate.sv",
     "rtl/tw_sync.sv",
 }
