@@ -4,41 +4,45 @@ module tw_group #(
     parameter int CHANNELS = tw_pkg::GROUP_CHANNELS,
     parameter int FIRST_CHANNEL = 0
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_test_mode,
-    input  logic              [         tw_pkg::COUNT_W-1:0] i_count,
-    input  logic              [       CHANNELS*NUM_TAPS-1:0] i_snapshot,
-    input  logic              [                CHANNELS-1:0] i_activity,
+    input  logic                                                            i_clk,
+    input  logic                                                            i_rst_n,
+    input  logic                                                            i_test_mode,
+    input  logic              [    tw_pkg::COUNT_W-1:0]                     i_count,
+    input  logic              [  CHANNELS*NUM_TAPS-1:0]                     i_snapshot,
+    input  logic              [           CHANNELS-1:0]                     i_activity,
     // active configuration, shared fields and channel enables
-    input  tw_pkg::fe_cfg_t                                  i_fe_cfg,
-    input  logic              [                CHANNELS-1:0] i_ch_en,
-    input  logic                                             i_idle_gate,
-    input  logic              [          tw_pkg::IDLE_W-1:0] i_idle_cycles,
+    input  tw_pkg::fe_cfg_t                                                 i_fe_cfg,
+    input  logic              [           CHANNELS-1:0]                     i_ch_en,
+    input  logic                                                            i_idle_gate,
+    input  logic              [     tw_pkg::IDLE_W-1:0]                     i_idle_cycles,
     // table store
-    output tw_pkg::tbl_req_t                                 o_tbl_req,
-    input  tw_pkg::tbl_rsp_t                                 i_tbl_rsp,
+    output tw_pkg::tbl_req_t                                                o_tbl_req,
+    input  tw_pkg::tbl_rsp_t                                                i_tbl_rsp,
     // merger
-    output logic                                             o_word_valid,
-    output tw_pkg::grp_word_t                                o_word,
-    input  logic                                             i_word_ready,
+    output logic                                                            o_word_valid,
+    output tw_pkg::grp_word_t                                               o_word,
+    input  logic                                                            i_word_ready,
     // readout queue and readout mode
-    input  logic                                             i_item_valid,
-    input  tw_pkg::item_t                                    i_item,
-    output logic                                             o_item_pop,
-    input  logic                                             i_stale_valid,
-    input  logic              [     tw_pkg::BUF_STAMP_W-1:0] i_stale_stamp,
-    input  tw_pkg::readout_e                                 i_readout,
-    input  logic              [         tw_pkg::STAMP_W-1:0] i_switch_stamp,
-    input  logic                                             i_switch_recent,
+    input  logic                                                            i_item_valid,
+    input  tw_pkg::item_t                                                   i_item,
+    output logic                                                            o_item_pop,
+    input  logic                                                            i_stale_valid,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_stale_stamp,
+    input  logic                                                            i_window_valid,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_window_start,
+    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_window_stop,
+    input  tw_pkg::readout_e                                                i_readout,
+    input  logic              [    tw_pkg::STAMP_W-1:0]                     i_switch_stamp,
+    input  logic                                                            i_switch_recent,
     // status
-    output logic              [CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
-    output logic              [                CHANNELS-1:0] o_enc_err,
-    output logic              [                CHANNELS-1:0] o_gated,
+    output logic              [           CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
+    output logic              [           CHANNELS-1:0]                     o_enc_err,
+    output logic              [           CHANNELS-1:0]                     o_gated,
     // code-density engine
-    output logic                                             o_snoop_valid,
-    output logic              [          tw_pkg::CHAN_W-1:0] o_snoop_channel,
-    output logic              [          tw_pkg::CODE_W-1:0] o_snoop_code
+    output logic                                                            o_snoop_valid,
+    output logic              [     tw_pkg::CHAN_W-1:0]                     o_snoop_channel,
+    output logic              [     tw_pkg::CODE_W-1:0]                     o_snoop_code,
+    output tw_pkg::res_e                                                    o_snoop_res
 );
 
   import tw_pkg::*;
@@ -110,6 +114,7 @@ module tw_group #(
         .i_clk_front (channel_clk[channel]),
         .i_clk_fifo  (group_clk),
         .i_rst_n     (i_rst_n),
+        .i_test_mode (i_test_mode),
         .i_count     (count16),
         .i_snapshot  (i_snapshot[channel*NUM_TAPS+:NUM_TAPS]),
         .i_cfg       (fe_cfg[channel]),
@@ -153,13 +158,17 @@ module tw_group #(
   // A record taken in triggerless mode that finds the buffer full is dropped
   // and counted instead of stalling. A stall would hold records of an
   // unfinished frame in the FIFOs, so the frame could never pass and the
-  // buffer never free. A record taken in triggered mode stalls the arbiter,
-  // since the stale horizon and the window starts free the buffer without
-  // waiting for it. The mode is the one in force at the record's stamp.
+  // buffer never free. A record taken in triggered mode stalls the arbiter
+  // while the stale horizon or the scans can still free the buffer. It is
+  // dropped once the buffer is blocked by a held window whose end the record
+  // itself holds back. The mode is the one in force at the record's stamp.
   logic rec_triggered;
   logic rec_after_switch;
   logic rec_held_r;
   logic rec_drop_r;
+  logic rec_blocks;
+  logic buf_blocked;
+  logic [STAMP_W-1:0] buf_blocked_stop;
   logic [STAMP_W-1:0] rec_age_next;
 
   assign rec_after_switch = !i_switch_recent || stamp_older(i_switch_stamp, arb_rec.rec.stamp);
@@ -170,6 +179,7 @@ module tw_group #(
   // taken from a register, so it keeps the mode compare off the lookup's
   // accept path, and applies from the record's second cycle at the buffer.
   assign rec_age_next = count16 + 1'b1 - arb_rec.rec.stamp;
+  assign rec_blocks = buf_blocked && !stamp_older(buf_blocked_stop, arb_rec.rec.stamp);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,11 +187,11 @@ module tw_group #(
       rec_drop_r <= 1'b0;
     end else begin
       rec_held_r <= arb_valid && !arb_ready;
-      rec_drop_r <= !rec_triggered || (rec_age_next >= STAMP_W'(AGE_LIMIT));
+      rec_drop_r <= !rec_triggered || rec_blocks || (rec_age_next >= STAMP_W'(AGE_LIMIT));
     end
   end
 
-  assign discard = arb_valid && !buf_ready && rec_held_r && rec_drop_r;
+  assign discard   = arb_valid && !buf_ready && rec_held_r && rec_drop_r;
   assign arb_ready = lookup_ready || discard;
 
   // LOOKUP
@@ -201,7 +211,8 @@ module tw_group #(
       .o_busy         (lookup_busy),
       .o_snoop_valid  (o_snoop_valid),
       .o_snoop_channel(o_snoop_channel),
-      .o_snoop_code   (o_snoop_code)
+      .o_snoop_code   (o_snoop_code),
+      .o_snoop_res    (o_snoop_res)
   );
 
   // SPAN COMPLETION
@@ -239,7 +250,12 @@ module tw_group #(
       .i_item        (i_item),
       .o_item_pop    (o_item_pop),
       .i_stale_valid (i_stale_valid),
-      .i_stale_stamp (i_stale_stamp)
+      .i_stale_stamp (i_stale_stamp),
+      .i_window_valid(i_window_valid),
+      .i_window_start(i_window_start),
+      .i_window_stop (i_window_stop),
+      .o_blocked     (buf_blocked),
+      .o_blocked_stop(buf_blocked_stop)
   );
 
   // ASSERTIONS

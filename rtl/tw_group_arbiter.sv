@@ -91,8 +91,26 @@ module tw_group_arbiter #(
   // A head is young when it lies in the same epoch as the count at an offset
   // not above the count's, or in the epoch before at a larger offset. That is
   // one short magnitude compare instead of a full subtraction.
+  localparam int OFFSET_LOW_W = AGE_LIMIT_LOG2 / 2;
+  localparam int OFFSET_HIGH_W = AGE_LIMIT_LOG2 - OFFSET_LOW_W;
+
+  // The offset compare is written as two half-width compares joined at the
+  // end, because synthesis otherwise builds it as one carry chain on the
+  // path to the FIFO pops.
+  function automatic logic offset_not_above(input offset_t head_offset,
+                                            input offset_t count_offset);
+    logic [OFFSET_HIGH_W-1:0] head_high;
+    logic [ OFFSET_LOW_W-1:0] head_low;
+    logic [OFFSET_HIGH_W-1:0] count_high;
+    logic [ OFFSET_LOW_W-1:0] count_low;
+    {head_high, head_low}   = head_offset;
+    {count_high, count_low} = count_offset;
+    return (head_high < count_high) || ((head_high == count_high) && (head_low <= count_low));
+  endfunction
+
   logic [CHANNELS-1:0] aged;
   logic [CHANNELS-1:0] request;
+  logic [CHANNELS-1:0] forward;
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -100,13 +118,17 @@ module tw_group_arbiter #(
       offset_t head_offset;
       logic    offset_reached;
       {head_epoch, head_offset} = i_head[ch].stamp;
-      offset_reached = head_offset <= offset;
+      offset_reached = offset_not_above(head_offset, offset);
       aged[ch] = i_head_valid[ch]
           && !((head_epoch == epoch && offset_reached)
           || (head_epoch == epoch_before_r && !offset_reached));
-      request[ch] = i_head_valid[ch] && !aged[ch];
     end
   end
+
+  // Every valid head competes, aged or not, so the age check reaches the
+  // pops beside the round robin instead of through it. An aged winner is
+  // dropped like every aged head, and its slot is lost for that cycle.
+  assign request = i_head_valid;
 
   // ROUND ROBIN
   // Channels after the last grant take priority, then the rest from index 0.
@@ -141,6 +163,8 @@ module tw_group_arbiter #(
     grant = winner & {CHANNELS{out_free}};
     grant_any = request_seen && out_free;
   end
+
+  assign forward = grant & ~aged;
 
   // Mask and index of the winner
   always_comb begin
@@ -186,7 +210,7 @@ module tw_group_arbiter #(
     if (!i_rst_n) begin
       rec_valid_r <= 1'b0;
     end else if (out_free) begin
-      rec_valid_r <= grant_any;
+      rec_valid_r <= (forward != '0);
     end
   end
 
@@ -311,8 +335,9 @@ module tw_group_arbiter #(
   a_pop_needs_head :
   assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
 
-  a_no_grant_of_aged :
-  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (grant & aged) == '0);
+  a_no_forward_of_aged :
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n)
+    (grant & aged) != '0 |=> !o_rec_valid);
 
   a_aged_by_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aged == (i_head_valid & age_reached(

@@ -54,7 +54,8 @@ package tw_pkg;
   localparam int FIFO_DEPTH = 8;
   localparam int BUF_DEPTH = 512;
   localparam int BUF_ADDR_W = 9;
-  localparam int INDEX_STEP = 64;  // cycles between time index entries
+  localparam int INDEX_STEP = 128;  // cycles between time index entries
+  localparam int INDEX_SLOTS = 128;  // reaches back past TRIG_LAT and TRIG_WIN
 
   // LOOKUP
   localparam int TBL_LATENCY = 4;  // table store request to response
@@ -149,7 +150,8 @@ package tw_pkg;
   } enc_out_t;
 
   // FRONT-END RECORD
-  // One edge or one TOT pair. For TOT the stamp and code are the leading edge.
+  // One edge or one TOT pair. For TOT the stamp, code and resolution are the
+  // leading edge's.
   typedef struct packed {
     edge_e edge_type;
     logic [STAMP_W-1:0] stamp;
@@ -159,6 +161,7 @@ package tw_pkg;
     logic enc_err;
     logic tot_ovf;
     logic bypass;
+    res_e res;  // resolution the codes were captured at
   } fe_rec_t;
 
   typedef struct packed {

@@ -17,6 +17,7 @@ module tw_power_ctrl #(
     input  logic            [      CHANNELS-1:0] i_activity,
     output tw_pkg::fe_cfg_t [      CHANNELS-1:0] o_fe_cfg,
     input  logic            [      CHANNELS-1:0] i_tot_open,
+    // a stage holds a transition or a record
     input  logic            [      CHANNELS-1:0] i_front_busy,
     input  logic                                 i_group_busy,
     // clocks and status

@@ -51,7 +51,7 @@ module tw_tdc #(
 
   // REGISTERS
   cfg_t cfg;
-  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc;
+  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc_r;
   logic [NUM_CHANNELS-1:0] enc_err;
   logic trig_seen;
   logic [CHAN_W-1:0] cal_channel;
@@ -80,7 +80,7 @@ module tw_tdc #(
       .i_frame_last  (frame_last),
       .i_frame_number(count[COUNT_W-1:CYCLE_W]),
       .o_cfg         (cfg),
-      .i_lost_inc    (lost_inc),
+      .i_lost_inc    (lost_inc_r),
       .i_enc_err     (enc_err),
       .i_trig_seen   (trig_seen),
       .i_trig_lost   (trig_lost),
@@ -121,6 +121,9 @@ module tw_tdc #(
   logic [NUM_GROUPS+1:0] item_pop;
   logic [NUM_GROUPS-1:0] stale_valid;
   logic [BUF_STAMP_W-1:0] stale_stamp;
+  logic window_valid;
+  logic [BUF_STAMP_W-1:0] window_start;
+  logic [BUF_STAMP_W-1:0] window_stop;
   readout_e record_readout;
   logic [STAMP_W-1:0] switch_stamp;
   logic switch_recent;
@@ -142,6 +145,9 @@ module tw_tdc #(
       .i_item_pop     (item_pop),
       .o_stale_valid  (stale_valid),
       .o_stale_stamp  (stale_stamp),
+      .o_window_valid (window_valid),
+      .o_window_start (window_start),
+      .o_window_stop  (window_stop),
       .o_readout      (record_readout),
       .o_switch_stamp (switch_stamp),
       .o_switch_recent(switch_recent)
@@ -157,6 +163,7 @@ module tw_tdc #(
   logic [NUM_GROUPS-1:0] snoop_valid;
   logic [NUM_GROUPS-1:0][CHAN_W-1:0] snoop_channel;
   logic [NUM_GROUPS-1:0][CODE_W-1:0] snoop_code;
+  res_e [NUM_GROUPS-1:0] snoop_res;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int FIRST = group * GROUP_SIZE;
@@ -186,6 +193,9 @@ module tw_tdc #(
         .o_item_pop     (item_pop[group]),
         .i_stale_valid  (stale_valid[group]),
         .i_stale_stamp  (stale_stamp),
+        .i_window_valid (window_valid),
+        .i_window_start (window_start),
+        .i_window_stop  (window_stop),
         .i_readout      (record_readout),
         .i_switch_stamp (switch_stamp),
         .i_switch_recent(switch_recent),
@@ -194,7 +204,8 @@ module tw_tdc #(
         .o_gated        (gated[FIRST+:GROUP_SIZE]),
         .o_snoop_valid  (snoop_valid[group]),
         .o_snoop_channel(snoop_channel[group]),
-        .o_snoop_code   (snoop_code[group])
+        .o_snoop_code   (snoop_code[group]),
+        .o_snoop_res    (snoop_res[group])
     );
   end
 
@@ -222,6 +233,7 @@ module tw_tdc #(
       .i_snoop_valid  (snoop_valid),
       .i_snoop_channel(snoop_channel),
       .i_snoop_code   (snoop_code),
+      .i_snoop_res    (snoop_res),
       .o_wr_en        (cal_wr_en),
       .o_wr_addr      (cal_wr_addr),
       .o_wr_data      (cal_wr_data),
@@ -266,16 +278,16 @@ module tw_tdc #(
       .NUM_GROUPS  (NUM_GROUPS),
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_merger (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_count      (count),
-      .i_grp_valid  (grp_valid),
-      .i_grp_word   (grp_word),
-      .o_grp_ready  (grp_ready),
-      .o_word_valid (merge_valid),
-      .o_word       (merge_word),
-      .i_word_ready (merge_ready),
-      .o_drain_lost (drain_lost),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_count           (count),
+      .i_grp_valid       (grp_valid),
+      .i_grp_word        (grp_word),
+      .o_grp_ready       (grp_ready),
+      .o_word_valid      (merge_valid),
+      .o_word            (merge_word),
+      .i_word_ready      (merge_ready),
+      .o_drain_lost      (drain_lost),
       .i_close_item_valid(item_valid[CLOSE_PORT]),
       .i_close_item      (item[CLOSE_PORT]),
       .o_close_item_pop  (item_pop[CLOSE_PORT]),
@@ -285,10 +297,22 @@ module tw_tdc #(
   );
 
   // LOSS ACCOUNTING
+  // The increments settle late, after the arbiters' age checks and the
+  // merger's drains, so they are registered once here for both the register
+  // block and the loss sum.
+  logic [NUM_CHANNELS-1:0][LOST_W-1:0] lost_inc_nxt;
   logic [LOSS_SUM_W-1:0] lost_sum;
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_lost
-    assign lost_inc[channel] = group_lost[channel] + LOST_W'(drain_lost[channel]);
+    assign lost_inc_nxt[channel] = group_lost[channel] + LOST_W'(drain_lost[channel]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_inc_r <= '0;
+    end else begin
+      lost_inc_r <= lost_inc_nxt;
+    end
   end
 
   tw_loss_sum #(
@@ -297,7 +321,7 @@ module tw_tdc #(
   ) u_loss_sum (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_lost_inc(lost_inc),
+      .i_lost_inc(lost_inc_r),
       .o_sum     (lost_sum)
   );
 

@@ -7,6 +7,10 @@
 # exits 0 after an $error or a failed assertion, so any "%Error" line fails the run.
 # A run that prints "PYCHECK" has written +OUT_FILE for dv/tb/NAME/check.py,
 # which must then exist, exit 0 and print "TB PASS" as well.
+# Verilator builds count line, branch and cover-point coverage unless
+# COVERAGE=0 or a file dv/tb/NAME/coverage_off (which gives the reason), and
+# each run writes its counts to BUILD_DIR/coverage.
+# SIMULATORS="verilator" (or "poppy") runs one of the two only.
 # A run named in dv/tb/NAME/known_failing.txt ("RUN_NAME reason" a line) is a
 # test that fails on a known issue: it still runs, and a failure is reported
 # as KNOWN-FAIL with its reason and counts neither as passed nor as failed.
@@ -14,14 +18,22 @@ set -u
 build=$1
 shift
 jobs=${JOBS:-$(nproc)}
-mkdir -p "$build/logs"
+mkdir -p "$build/logs" "$build/coverage"
+coverage_options=""
+[ "${COVERAGE:-1}" = 0 ] || coverage_options="--coverage-line --coverage-user"
+
+# Verilator builds share the cores a few at a time, because the 64-channel
+# ones need several GB each. Those are started first, as they take longest.
+build_jobs=$((jobs < 4 ? jobs : 4))
+build_slots=$(((jobs + 3) / 4))
 
 build_verilator() {
-  local tb=$1 dir=$build/verilator/$1
+  local tb=$1 dir=$build/verilator/$1 counters=$coverage_options
   mkdir -p "$dir"
+  [ ! -f dv/tb/"$tb"/coverage_off ] || counters=""
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
-    -Mdir "$dir" -o sim ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
+    -j "$build_jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
+    -Mdir "$dir" -o sim $counters ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
 }
 
 run_one() {
@@ -29,7 +41,7 @@ run_one() {
   shift 4
   local log=$build/logs/$tb.$run.$sim.log rc
   local out=$build/logs/$tb.$run.$sim.out
-  rm -f "$out"
+  rm -f "$out" "$log.check" "$build/coverage/$tb.$run.dat"
   if [ "$sim" = poppy ]; then
     timeout 1500 poppy sim -Irtl -f dv/tb/"$tb"/files.f --top tb_"$tb" --seed "$seed" "$@" \
       +OUT_FILE="$out" >"$log" 2>&1
@@ -40,7 +52,8 @@ run_one() {
       return 1
     fi
     timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      +verilator+error+limit+1000 "$@" +OUT_FILE="$out" >"$log" 2>&1
+      +verilator+error+limit+1000 +verilator+coverage+file+"$build/coverage/$tb.$run.dat" \
+      "$@" +OUT_FILE="$out" >"$log" 2>&1
     rc=$?
     if [ $rc -eq 0 ] && grep -q '%Error' "$log"; then
       rc=1
@@ -69,17 +82,21 @@ run_one() {
   fi
 }
 export -f run_one
-export build
 
-for tb in "$@"; do
-  build_verilator "$tb" &
-done
+export -f build_verilator
+export build build_jobs coverage_options
+case " ${SIMULATORS:-verilator} " in
+  *" verilator "*)
+    printf '%s\n' "$@" | awk '/64/ { print; next } { rest[++n] = $0 } END { for (i = 1; i <= n; i++) print rest[i] }' |
+      xargs -r -P "$build_slots" -I {} bash -c 'build_verilator {}' &
+    ;;
+esac
 
 # The simulator of record's runs go ahead while Verilator builds, and the
 # Verilator runs follow once every build has ended.
 list=$build/runs.list
 : >"$list"
-for sim in poppy verilator; do
+for sim in ${SIMULATORS:-poppy verilator}; do
   for tb in "$@"; do
     while read -r run seed args; do
       case "$run" in '' | '#'*) continue ;; esac
@@ -89,9 +106,9 @@ for sim in poppy verilator; do
 done
 
 results=$build/results.txt
-grep '^poppy ' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$results"
+grep '^poppy ' "$list" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$results"
 wait
-grep '^verilator ' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee -a "$results"
+grep '^verilator ' "$list" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee -a "$results"
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
 known=$(grep -c '^KNOWN-FAIL' "$results")
