@@ -136,8 +136,10 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        channels and groups are clock-gated through the gate wrapper.
      - clock_gate (gate behaviour in both simulators); tdc8 idle_gate and
        the ``*_idle`` runs (gating leaves the stream unchanged); make power
-       (idle 0.173 of full, met; half resolution 1.000 of full, target
-       0.70, missed and listed in the README's known issues)
+       after the even and odd encoder halves, the quiet assembler and the
+       gated RAM clocks (half resolution 0.910 of full, target 0.70, and
+       idle 0.205, target 0.20, both missed and listed in the README's
+       known issues)
    * - R13
      - The mean offset of two tables at 2^24 codes misses the one-LSB
        target 1.4% of the time.
@@ -242,7 +244,10 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - Low
      - The queue has 32 places of which triggers may take 16. A switch
        that finds it full takes effect at the next boundary with a place.
-     - Assertion on the queue (no overflow); no test
+     - Assertion on the queue (no overflow); tdc_trig queue_full (20
+       switches and 18 triggers behind an 82,000-cycle stall, the 20th
+       switch acts at the first boundary after the release, every hit sent
+       or counted)
    * - C1
      - An index word holding both a slot's start pointer and its passed
        pointer is written about 80 cycles into the next slot, but the next
@@ -357,3 +362,11 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        bits), so an entry old enough to alias is never read.
      - group_buffer windows_stale_lag (fails with 10-bit pointers); tdc_cal
        resolution_stall
+   * - R30
+     - The register files' LEF leaves M4 open in a thin strip between their
+       signal pins and their own supply rails, and the router shorts access
+       vias and patches to the rails (532 violations).
+     - High
+     - The layout obstructs M4 over each register file before detailed
+       routing and keeps a 10 um halo around the macros.
+     - make pnr (no router violation, setup and hold met at both corners)
