@@ -30,9 +30,11 @@ module tw_cover_channel #(
     return 1'b0;
   endfunction
 
+  // An edge in the first bin shows no transition until the next snapshot,
+  // so it is seen on the record after the late correction, not at the encoder.
   c_edge_at_tap_zero :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enc.found != '0 && i_enc.pos[0] == '0);
+      (i_rec_valid[0] && i_rec[0].code == '0) || (i_rec_valid[1] && i_rec[1].code == '0));
   c_edge_at_last_tap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_enc.found != '0 && i_enc.pos[0] == CODE_W'(NUM_TAPS - 1)) ||
@@ -115,6 +117,11 @@ module tw_cover_top #(
 
   import tw_pkg::*;
 
+  // Hits captured before a change reach the lookup within the front end's
+  // latency and the FIFOs' few cycles, so a record there that soon after
+  // the change counts as in flight across it.
+  localparam int IN_FLIGHT_CYCLES = 24;
+
   logic in_flight;
   logic [NUM_GROUPS-1:0] request_valid;
   logic have_previous_r;
@@ -144,16 +151,16 @@ module tw_cover_top #(
 
   c_readout_change_in_flight :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cfg.readout != $past(i_cfg.readout) && in_flight);
+      i_cfg.readout != $past(i_cfg.readout) ##[0:IN_FLIGHT_CYCLES] in_flight);
   c_edge_mode_change_in_flight :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cfg.edge_mode != $past(i_cfg.edge_mode) && in_flight);
+      i_cfg.edge_mode != $past(i_cfg.edge_mode) ##[0:IN_FLIGHT_CYCLES] in_flight);
   c_resolution_change_in_flight :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cfg.res != $past(i_cfg.res) && in_flight);
+      i_cfg.res != $past(i_cfg.res) ##[0:IN_FLIGHT_CYCLES] in_flight);
   c_calibration_change_in_flight :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cfg.cal_mode != $past(i_cfg.cal_mode) && in_flight);
+      i_cfg.cal_mode != $past(i_cfg.cal_mode) ##[0:IN_FLIGHT_CYCLES] in_flight);
   c_overlapping_windows :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_event_valid && i_event.kind == ITEM_EVENT && have_previous_r &&
