@@ -123,8 +123,10 @@ each step, their versions and the commands are described in
 Testbenches: `encoder`, `edge_assembler`, `table_store` (also at one group,
 `table_store_one_group`), `cd_engine` (also at the proof build's size,
 `cd_engine_two_channel`), `group_buffer` and `formatter` test those units
-alone, and `clock_gate` checks the gate wrapper with gated and free
-registers exchanging data on the same edge. The top-level testbenches share
+alone, `clock_gate` checks the gate wrapper with gated and free
+registers exchanging data on the same edge, and `ram` checks both RAM
+wrappers over four macro rows against an array model, with stray
+addresses and data in the idle cycles. The top-level testbenches share
 one environment in `dv/env` (the block in its harness, the delay-line
 driver, the quiet-outputs-in-reset check and the bus helpers) and check the
 block against a transaction-level reference model and a delay-line model
