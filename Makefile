@@ -45,6 +45,7 @@ FORMAL_RTL := $(wildcard rtl/*.sv)
 FORMAL_SOURCES := $(addprefix $(FORMAL_DIR)/src/,$(notdir $(FORMAL_RTL) $(wildcard dv/formal/tw_formal_*.sv) \
 	$(MACRO_MODELS)))
 FORMAL_TIMEOUT ?= 600
+STRIP_ASSERTIONS := sed '/^  \/\/ ASSERTIONS$$/,/^endmodule/{/^endmodule/!d}'
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -60,7 +61,7 @@ formal-%: $(FORMAL_SOURCES)
 
 $(FORMAL_DIR)/src/%.sv: rtl/%.sv
 	@mkdir -p $(@D)
-	sed '/^  \/\/ ASSERTIONS$$/,/^endmodule/{/^endmodule/!d}' $< >$@
+	$(STRIP_ASSERTIONS) $< >$@
 
 $(FORMAL_DIR)/src/%.sv: dv/formal/%.sv
 	@mkdir -p $(@D)
@@ -70,4 +71,4 @@ $(FORMAL_DIR)/src/%.sv: dv/formal/%.sv
 # selected, because the proofs take the clock gate as a wire.
 $(FORMAL_DIR)/src/%.sv: dv/models/%.sv
 	@mkdir -p $(@D)
-	sed '/^  \/\/ ASSERTIONS$$/,/^endmodule/{/^endmodule/!d}' $< >$@
+	$(STRIP_ASSERTIONS) $< >$@
