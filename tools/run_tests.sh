@@ -18,6 +18,7 @@ set -u
 build=$1
 shift
 jobs=${JOBS:-$(nproc)}
+simulators=${SIMULATORS:-poppy verilator}
 mkdir -p "$build/logs" "$build/coverage"
 coverage_options=""
 [ "${COVERAGE:-1}" = 0 ] || coverage_options="--coverage-line --coverage-user"
@@ -85,7 +86,7 @@ export -f run_one
 
 export -f build_verilator
 export build build_jobs coverage_options
-case " ${SIMULATORS:-verilator} " in
+case " $simulators " in
   *" verilator "*)
     printf '%s\n' "$@" | awk '/64/ { print; next } { rest[++n] = $0 } END { for (i = 1; i <= n; i++) print rest[i] }' |
       xargs -r -P "$build_slots" -I {} bash -c 'build_verilator {}' &
@@ -96,7 +97,7 @@ esac
 # Verilator runs follow once every build has ended.
 list=$build/runs.list
 : >"$list"
-for sim in ${SIMULATORS:-poppy verilator}; do
+for sim in $simulators; do
   for tb in "$@"; do
     while read -r run seed args; do
       case "$run" in '' | '#'*) continue ;; esac
