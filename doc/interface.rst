@@ -549,10 +549,13 @@ Calibration
 The code-density engine calibrates one channel at a time. It counts exactly
 2^N codes of that channel in a histogram of NUM_TAPS bins, N being
 CAL_CTRL.hits_log2, builds the table
-F(k) = clamp((2 C_k + h_k) >> (N - 11), 1, 4095), where h_k is the number of
-codes k and C_k the number of codes below k, writes it into the spare table
-and swaps it in. F is monotonic in k. No hit is converted with a partly
-written table, and a hit converted before the swap uses the old table.
+F(k) = clamp((2 C_k + h_k + 2^(N - 12)) >> (N - 11), 1, 4095), where h_k is
+the number of codes k and C_k the number of codes below k, writes it into the
+spare table and swaps it in. The added 2^(N - 12) rounds the quotient to the
+nearest integer, with halves rounded up, so a channel's calibrated times
+carry no systematic offset of half an LSB. F is monotonic in k. No hit is
+converted with a partly written table, and a hit converted before the swap
+uses the old table.
 
 .. list-table::
    :header-rows: 1
