@@ -12,4 +12,14 @@ package tw_env_pkg;
   `include "tw_frame.sv"
   `include "tw_stream_checker.sv"
 
+  // BENCH SELECTION
+  // A test module runs when +BENCH names it, or when the run names no bench
+  // and it is the default of its build. A build that holds one bench makes
+  // it its own default, so its runs need no plusarg.
+  function automatic bit bench_selected(string bench, string default_bench);
+    string chosen = default_bench;
+    void'($value$plusargs("BENCH=%s", chosen));
+    return chosen == bench;
+  endfunction
+
 endpackage

@@ -8,5 +8,9 @@ dv/env/tw_tdc_harness.sv
 dv/env/tw_env_pkg.sv
 dv/env/tw_model_pkg.sv
 dv/env/tw_top_pkg.sv
+dv/env/tw_power_pkg.sv
 dv/env/tw_tdc_env.sv
+dv/tb/tdc64/tdc64_tests.sv
+dv/tb/tdc_trig/tdc_trig_tests.sv
+dv/tb/tdc_power/tdc_power_tests.sv
 dv/tb/tdc64/tb_tdc64.sv

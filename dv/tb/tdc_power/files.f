@@ -10,6 +10,7 @@ dv/env/tw_model_pkg.sv
 dv/env/tw_top_pkg.sv
 dv/env/tw_power_pkg.sv
 dv/env/tw_tdc_env.sv
+dv/tb/tdc_power/tdc_power_tests.sv
 dv/tb/tdc_power/tb_tdc_power.sv
 -f dv/coverage/cover.f
 -f dv/formal/checkers.f

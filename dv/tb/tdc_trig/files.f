@@ -9,6 +9,7 @@ dv/env/tw_env_pkg.sv
 dv/env/tw_model_pkg.sv
 dv/env/tw_top_pkg.sv
 dv/env/tw_tdc_env.sv
+dv/tb/tdc_trig/tdc_trig_tests.sv
 dv/tb/tdc_trig/tb_tdc_trig.sv
 -f dv/coverage/cover.f
 -f dv/formal/checkers.f
