@@ -163,6 +163,7 @@ class tw_tdl_model;
     bit level;
     bit tap0;
     tw_edge fresh[$];
+    int past;
 
     // RETIRE EDGES BEHIND THE LINE
     while (edges[channel].size() > 0 &&
@@ -178,10 +179,13 @@ class tw_tdl_model;
     end
 
     // EDGES ON THE LINE, NEWEST FIRST
-    for (int index = edges[channel].size() - 1; index >= 0; index--) begin
+    // The edges are kept in time order, so those before the sampling edge
+    // are the first past_edges of the queue. Tests queue the edges of a whole
+    // run at its start, so the later ones are never walked here.
+    past = past_edges(channel, sample_time);
+    for (int index = past - 1; index >= 0; index--) begin
       tw_edge edge_item = edges[channel][index];
       int position;
-      if (edge_item.time_ps >= sample_time) continue;
       position = taps_below(channel, sample_time - edge_item.time_ps);
       if (position >= num_taps) break;
       shown.push_back(edge_item);
@@ -200,7 +204,7 @@ class tw_tdl_model;
     end
 
     // CLEAN LINE
-    level = (shown.size() == 0) ? current_level(channel, sample_time) : shown[0].rising;
+    level = (shown.size() == 0) ? current_level(channel, past) : shown[0].rising;
     line  = '0;
     begin
       int start = 0;
@@ -320,12 +324,18 @@ class tw_tdl_model;
     random_state = seed;
   endfunction
 
-  local function bit current_level(int channel, real sample_time);
-    bit level = base_level[channel];
-    for (int i = 0; i < edges[channel].size(); i++) begin
-      if (edges[channel][i].time_ps < sample_time) level = edges[channel][i].rising;
-    end
-    return level;
+  // Edges at the front of the channel's queue that come before the given
+  // time. add_edge keeps the queue in strictly rising time order.
+  local function int past_edges(int channel, real sample_time);
+    int count = 0;
+    while (count < edges[channel].size() && edges[channel][count].time_ps < sample_time) count++;
+    return count;
+  endfunction
+
+  // The level after the last of the first past edges, the base level when
+  // there is none
+  local function bit current_level(int channel, int past);
+    return (past == 0) ? base_level[channel] : edges[channel][past-1].rising;
   endfunction
 
   local function bit has_transition(logic [383:0] line, bit half);
