@@ -10,8 +10,15 @@ KIT_SEQ_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RV
 
 .PHONY: ci lint elab synth mutants mutants-draw
 
+# The checks of lint and elab are independent and short, so they run JOBS at
+# a time. formal (each proof runs two solvers), test, coverage and mutants
+# follow one after the other and share the cores inside each step.
+CI_JOBS := $(or $(JOBS),$(NPROC))
+
 ci:
-	@$(MAKE) --no-print-directory -k lint test elab coverage formal mutants
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) -O lint elab; first=$$?; \
+		$(MAKE) --no-print-directory -k formal test coverage mutants; second=$$?; \
+		[ $$first -eq 0 ] && [ $$second -eq 0 ]
 
 # LINT
 LINT_CHECKS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) \
@@ -120,12 +127,14 @@ power: $(POWER_RUNS:%=$(POWER_DIR)/%.rpt)
 # TESTBENCH BUILD
 # Compiles one testbench in both simulators without running it, so that a
 # mutant that does not build is told apart from one that a test kills.
+# A bench with a shared_build file is built as the bench that file names.
 tb-build-%:
 	@$(CHECK) tb-build.$*.poppy $(FLOW_LOGS) \
-		poppy sim --lint-only -Irtl -f dv/tb/$*/files.f --top tb_$*
+		poppy sim --lint-only -Irtl -f dv/tb/$(call tb_build,$*)/files.f --top tb_$(call tb_build,$*)
 	@$(CHECK) tb-build.$*.verilator $(FLOW_LOGS) \
 		verilator --lint-only --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl -f dv/tb/$*/files.f --top-module tb_$*
+		-Irtl -f dv/tb/$(call tb_build,$*)/files.f --top-module tb_$(call tb_build,$*)
+tb_build = $(firstword $(shell cat dv/tb/$(1)/shared_build 2>/dev/null) $(1))
 
 # MUTANTS
 # The table must be committed as it stands before any run. Each row runs the

@@ -57,15 +57,20 @@ run_test() {
     return
   fi
 
-  if ! (cd "$tree" && poppy sim --lint-only -Irtl -f dv/tb/"$bench"/files.f --top tb_"$bench") >"$log" 2>&1 </dev/null; then
+  # A bench with a shared_build file runs in that bench's build, with the
+  # plusargs that pick it there.
+  local key=$bench extra=""
+  [ ! -f "$tree/dv/tb/$bench/shared_build" ] || read -r key extra <"$tree/dv/tb/$bench/shared_build"
+
+  if ! (cd "$tree" && poppy sim --lint-only -Irtl -f dv/tb/"$key"/files.f --top tb_"$key") >"$log" 2>&1 </dev/null; then
     echo no-build
     return
   fi
 
   # Mutants run side by side, so each simulation keeps to one thread.
   # shellcheck disable=SC2086
-  (cd "$tree" && timeout "$timeout_s" poppy sim --threads 1 -Irtl -f dv/tb/"$bench"/files.f \
-    --top tb_"$bench" --seed "$seed" $args) >>"$log" 2>&1 </dev/null
+  (cd "$tree" && timeout "$timeout_s" poppy sim --threads 1 -Irtl -f dv/tb/"$key"/files.f \
+    --top tb_"$key" --seed "$seed" $extra $args) >>"$log" 2>&1 </dev/null
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TB PASS" "$log"; then
     echo passed

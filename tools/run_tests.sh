@@ -2,6 +2,9 @@
 # Runs testbenches in the simulator of record (poppy) and in Verilator.
 # Usage: tools/run_tests.sh BUILD_DIR TB_NAME...
 # Each dv/tb/NAME holds files.f and runs.txt ("RUN_NAME SEED +plusargs" a line).
+# A bench whose runs use another bench's build instead has a file shared_build
+# ("BUILD_TB +plusargs"): its runs use dv/tb/BUILD_TB's files.f, top and
+# Verilator build, with those plusargs before their own.
 # A run passes when the simulator exits 0 and the log holds "TB PASS". Verilator
 # runs with a raised error limit so that its log shows every mismatch; it then
 # exits 0 after an $error or a failed assertion, so any "%Error" line fails the run.
@@ -14,47 +17,73 @@
 # A run named in dv/tb/NAME/known_failing.txt ("RUN_NAME reason" a line) is a
 # test that fails on a known issue: it still runs, and a failure is reported
 # as KNOWN-FAIL with its reason and counts neither as passed nor as failed.
+# Builds and runs share JOBS cores (nproc by default) through
+# tools/schedule.py, longest first; BUILD_DIR/times.tsv gets the time of each.
 set -u
 build=$1
 shift
 jobs=${JOBS:-$(nproc)}
 simulators=${SIMULATORS:-poppy verilator}
 mkdir -p "$build/logs" "$build/coverage"
+ccache_dir=$(cd "$build" && pwd)/ccache
 coverage_options=""
 [ "${COVERAGE:-1}" = 0 ] || coverage_options="--coverage-line --coverage-user"
 
-# Verilator builds share the cores a few at a time, because the 64-channel
-# ones need several GB each. Those are started first, as they take longest.
+# A Verilator build compiles its C++ with up to four jobs, and the scheduler
+# counts them against the cores. Verilation itself runs on one thread.
 build_jobs=$((jobs < 4 ? jobs : 4))
-build_slots=$(((jobs + 3) / 4))
+# Poppy compiles a testbench once into this cache, and its other runs reuse it.
+poppy_cache=$build/poppy_cache
 
-build_verilator() {
-  local tb=$1 dir=$build/verilator/$1 counters=$coverage_options
+# The testbench whose build serves NAME's runs, and the plusargs that pick
+# NAME's bench in it.
+shared_build() {
+  if [ -f dv/tb/"$1"/shared_build ]; then cat dv/tb/"$1"/shared_build; else echo "$1"; fi
+}
+
+verilate() {
+  local key=$1 dir=$build/verilator/$1 counters=$coverage_options
+  rm -rf "$dir"
   mkdir -p "$dir"
-  [ ! -f dv/tb/"$tb"/coverage_off ] || counters=""
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$build_jobs" -Irtl -f dv/tb/"$tb"/files.f --top-module tb_"$tb" \
-    -Mdir "$dir" -o sim $counters ${VERILATOR_EXTRA:-} >"$build/logs/$tb.verilator.build.log" 2>&1
+  [ ! -f dv/tb/"$key"/coverage_off ] || counters=""
+  # shellcheck disable=SC2086
+  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --verilate-jobs 1 --output-groups "$build_jobs" -Irtl -f dv/tb/"$key"/files.f --top-module tb_"$key" \
+    -Mdir "$dir" -o sim $counters ${VERILATOR_EXTRA:-} >"$build/logs/$key.verilator.build.log" 2>&1 ||
+    echo "verilation failed" >>"$build/logs/$key.verilator.build.log"
+}
+
+# Every build compiles the same Verilator runtime files, so ccache, where it
+# is installed, compiles them once for the whole run.
+compile() {
+  local key=$1 dir=$build/verilator/$1 cache=""
+  [ -f "$dir/Vtb_$key.mk" ] || return 0
+  ! command -v ccache >/dev/null 2>&1 || cache=ccache
+  CCACHE_DIR=$ccache_dir OBJCACHE=$cache make -C "$dir" -f "Vtb_$key.mk" -j "$build_jobs" \
+    ${VERILATOR_MAKE_EXTRA:-} >>"$build/logs/$key.verilator.build.log" 2>&1
 }
 
 run_one() {
   local sim=$1 tb=$2 run=$3 seed=$4
   shift 4
-  local log=$build/logs/$tb.$run.$sim.log rc
+  local log=$build/logs/$tb.$run.$sim.log rc key extra
   local out=$build/logs/$tb.$run.$sim.out
+  read -r key extra < <(shared_build "$tb")
   rm -f "$out" "$log.check" "$build/coverage/$tb.$run.dat"
   if [ "$sim" = poppy ]; then
-    timeout 1500 poppy sim -Irtl -f dv/tb/"$tb"/files.f --top tb_"$tb" --seed "$seed" "$@" \
-      +OUT_FILE="$out" >"$log" 2>&1
+    # shellcheck disable=SC2086
+    timeout 1500 poppy sim --threads 1 --cache "$poppy_cache" -Irtl -f dv/tb/"$key"/files.f --top tb_"$key" \
+      --seed "$seed" $extra "$@" +OUT_FILE="$out" >"$log" 2>&1
     rc=$?
   else
-    if [ ! -x "$build/verilator/$tb/sim" ]; then
-      echo "FAIL $tb.$run.$sim (no build, see $build/logs/$tb.verilator.build.log)"
+    if [ ! -x "$build/verilator/$key/sim" ]; then
+      echo "FAIL $tb.$run.$sim (no build, see $build/logs/$key.verilator.build.log)"
       return 1
     fi
-    timeout 1500 "$build/verilator/$tb/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    # shellcheck disable=SC2086
+    timeout 1500 "$build/verilator/$key/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
       +verilator+error+limit+1000 +verilator+coverage+file+"$build/coverage/$tb.$run.dat" \
-      "$@" +OUT_FILE="$out" >"$log" 2>&1
+      $extra "$@" +OUT_FILE="$out" >"$log" 2>&1
     rc=$?
     if [ $rc -eq 0 ] && grep -q '%Error' "$log"; then
       rc=1
@@ -82,21 +111,23 @@ run_one() {
     return 1
   fi
 }
-export -f run_one
+export -f shared_build verilate compile run_one
+export build build_jobs coverage_options poppy_cache ccache_dir
 
-export -f build_verilator
-export build build_jobs coverage_options
-case " $simulators " in
-  *" verilator "*)
-    printf '%s\n' "$@" | awk '/64/ { print; next } { rest[++n] = $0 } END { for (i = 1; i <= n; i++) print rest[i] }' |
-      xargs -r -P "$build_slots" -I {} bash -c 'build_verilator {}' &
-    ;;
-esac
+# EXPECTED TIMES
+# tools/test_times.tsv holds the measured seconds of each job on one core
+# (a build's compile on build_jobs cores), which order the jobs. A job not
+# listed gets a default.
+expected() {
+  awk -F '\t' -v name="$1" -v fallback="$2" '$1 == name { print $2; found = 1; exit }
+    END { if (!found) print fallback }' tools/test_times.tsv 2>/dev/null || echo "$2"
+}
 
-# The simulator of record's runs go ahead while Verilator builds, and the
-# Verilator runs follow once every build has ended.
+# JOB LIST
 list=$build/runs.list
+job_list=$build/jobs.tsv
 : >"$list"
+: >"$job_list"
 for sim in $simulators; do
   for tb in "$@"; do
     while read -r run seed args; do
@@ -105,17 +136,35 @@ for sim in $simulators; do
     done <dv/tb/"$tb"/runs.txt
   done
 done
+case " $simulators " in
+  *" verilator "*)
+    for tb in "$@"; do
+      read -r key _ < <(shared_build "$tb")
+      echo "$key"
+    done | sort -u | while read -r key; do
+      printf 'verilate:%s\t1\t%s\t-\tverilate %s\n' "$key" "$(expected "verilate:$key" 60)" "$key"
+      printf 'compile:%s\t%s\t%s\tverilate:%s\tcompile %s\n' "$key" "$build_jobs" \
+        "$(expected "compile:$key" 120)" "$key" "$key"
+    done >>"$job_list"
+    ;;
+esac
+while read -r sim tb run seed args; do
+  read -r key _ < <(shared_build "$tb")
+  after=-
+  [ "$sim" = poppy ] || after=compile:$key
+  # shellcheck disable=SC2086
+  printf '%s:%s.%s\t1\t%s\t%s\trun_one %s\n' "$sim" "$tb" "$run" "$(expected "$sim:$tb.$run" 30)" "$after" \
+    "$(printf '%q ' "$sim" "$tb" "$run" "$seed" $args)" >>"$job_list"
+done <"$list"
 
 results=$build/results.txt
-grep '^poppy ' "$list" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$results"
-wait
-grep '^verilator ' "$list" | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee -a "$results"
+python3 tools/schedule.py "$jobs" "$job_list" "$build/times.tsv" | tee "$results"
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
 known=$(grep -c '^KNOWN-FAIL' "$results")
-expected=$(wc -l <"$list")
-if [ $((passed + failed + known)) -ne "$expected" ]; then
-  failed=$((expected - passed - known))
+total=$(wc -l <"$list")
+if [ $((passed + failed + known)) -ne "$total" ]; then
+  failed=$((total - passed - known))
 fi
 [ "$known" -eq 0 ] || echo "$known runs failed on known issues (KNOWN-FAIL lines above)"
 echo "$passed passed, $failed failed"
