@@ -30,7 +30,10 @@ coverage_options=""
 [ "${COVERAGE:-1}" = 0 ] || coverage_options="--coverage-line --coverage-user"
 
 # A Verilator build compiles its C++ with up to four jobs, and the scheduler
-# counts them against the cores. Verilation itself runs on one thread.
+# counts them against the cores. Verilation itself runs on one thread. The
+# C++ is cut into four files for every compile job, so that one large file
+# (a test module's initial block, with every task inlined) does not hold one
+# job while the others idle.
 build_jobs=$((jobs < 4 ? jobs : 4))
 # Poppy compiles a testbench once into this cache, and its other runs reuse it.
 poppy_cache=$build/poppy_cache
@@ -48,7 +51,7 @@ verilate() {
   [ ! -f dv/tb/"$key"/coverage_off ] || counters=""
   # shellcheck disable=SC2086
   verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --verilate-jobs 1 --output-groups "$build_jobs" -Irtl -f dv/tb/"$key"/files.f --top-module tb_"$key" \
+    --verilate-jobs 1 --output-groups "$((build_jobs * 4))" -Irtl -f dv/tb/"$key"/files.f --top-module tb_"$key" \
     -Mdir "$dir" -o sim $counters ${VERILATOR_EXTRA:-} >"$build/logs/$key.verilator.build.log" 2>&1 ||
     echo "verilation failed" >>"$build/logs/$key.verilator.build.log"
 }
