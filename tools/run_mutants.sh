@@ -7,9 +7,6 @@ shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${JOBS:-$(nproc)}
 timeout_s=${MUTANT_TIMEOUT:-300}
-waivers=$root/dv/mutants/waivers.tsv
-equivalents=$root/dv/mutants/equivalent.tsv
-open_rows=$root/dv/mutants/open.tsv
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 rm -rf "$work"/d[0-9]*-* "$work/clean" "$work/source"
@@ -23,6 +20,13 @@ git -C "$root" archive --format=tar HEAD | tar -x -C "$work/source" || {
   echo "FAIL mutants (no commit to copy from $root)"
   exit 1
 }
+waivers=$work/source/dv/mutants/waivers.tsv
+equivalents=$work/source/dv/mutants/equivalent.tsv
+waived_rows=$(awk -F '\t' '$1 != "id" && $1 != "" && $1 !~ /^#/' "$waivers" 2>/dev/null | wc -l)
+if [ "$waived_rows" -gt 2 ]; then
+  echo "FAIL mutants ($waived_rows rows in dv/mutants/waivers.tsv, at most two are allowed)"
+  exit 1
+fi
 
 # ROWS
 rows=$work/rows.tsv
@@ -132,20 +136,33 @@ xargs -P "$jobs" -I{} bash -c 'run_test "$work/clean/tree" "$1" "$work/clean/$1.
 # MUTANT RUNS
 cut -f1 "$rows" | xargs -P "$jobs" -n 1 bash -c 'run_mutant "$1"' _
 
+# PROOFS
+# A survivor listed in equivalent.tsv passes only on a proof of this run. The
+# proofs run JOBS at a time from the committed copy of the tree.
+: >"$work/proofs"
+while IFS=$'\t' read -r id _; do
+  if [ "$(cat "$work/$id/verdict" 2>/dev/null)" = survived ] && [ -f "$equivalents" ] \
+    && grep -q "^$id	" "$equivalents"; then
+    echo "$id" >>"$work/proofs"
+  fi
+done <"$rows"
+xargs -P "$jobs" -I{} bash -c '"$work/source/dv/mutants/prove_equivalent.sh" "$1" "$work/$1/proof" \
+  >"$work/$1/proof.log" 2>&1; echo $? >"$work/$1/proof.rc"' _ {} <"$work/proofs"
+
 # VERDICTS
 results=$work/results.tsv
 : >"$results"
 while IFS=$'\t' read -r id file line class operator old new test; do
   verdict=$(cat "$work/$id/verdict" 2>/dev/null || echo no-verdict)
   clean=$(cat "$work/clean/$test.outcome" 2>/dev/null || echo missing)
+  proof=""
   if [ "$clean" != passed ]; then
     verdict="no-verdict (clean run $clean)"
   elif [ "$verdict" = survived ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     verdict=waived
-  elif [ "$verdict" = survived ] && [ -f "$open_rows" ] && grep -q "^$id	" "$open_rows"; then
-    verdict=open
-  elif [ "$verdict" = survived ] && [ -f "$equivalents" ] && grep -q "^$id	" "$equivalents"; then
-    if "$root/dv/mutants/prove_equivalent.sh" "$id" "$work/$id/proof" >"$work/$id/proof.log" 2>&1; then
+  elif [ "$verdict" = survived ] && grep -qx "$id" "$work/proofs"; then
+    proof=$(grep '^proved in' "$work/$id/proof.log" | tail -n 1)
+    if [ "$(cat "$work/$id/proof.rc" 2>/dev/null)" = 0 ] && [ -n "$proof" ]; then
       verdict=equivalent
     else
       verdict="survived (equivalence proof failed, see $work/$id/proof.log)"
@@ -156,8 +173,7 @@ while IFS=$'\t' read -r id file line class operator old new test; do
   case "$verdict" in
     killed) echo "PASS mutant.$id (killed by $test)" ;;
     waived) echo "PASS mutant.$id (survived $test, waived in dv/mutants/waivers.tsv)" ;;
-    equivalent) echo "PASS mutant.$id (survived $test, proved equivalent by dv/mutants/prove_equivalent.sh)" ;;
-    open) echo "KNOWN-SURVIVOR mutant.$id (survived $test, open in dv/mutants/open.tsv and the README's known issues)" ;;
+    equivalent) echo "PASS mutant.$id (survived $test, equivalent: $proof)" ;;
     *) echo "FAIL mutant.$id ($verdict, $file:$line, $operator, $test, see $work/$id/run.log)" ;;
   esac
 done <"$rows"
@@ -174,9 +190,10 @@ for mutant_id, path, number, old, new, test, verdict in rows:
           f"\n     - ``{new.strip()}``\n     - {test}\n     - {verdict}")
 EOF
 
-killed=$(grep -c '	killed$' "$results")
 total=$(wc -l <"$results")
-echo "$killed of $total mutants killed, results in $results"
-open=$(grep -c '	open$' "$results")
-[ "$open" -eq 0 ] || echo "$open survivors are open, listed in dv/mutants/open.tsv (KNOWN-SURVIVOR lines above)"
-[ "$total" -gt 0 ] && ! cut -f7 "$results" | grep -qv '^killed$\|^waived$\|^equivalent$\|^open$'
+killed=$(grep -c '	killed$' "$results")
+proved=$(grep -c '	equivalent$' "$results")
+waived=$(grep -c '	waived$' "$results")
+failed=$((total - killed - proved - waived))
+echo "$total mutants: $killed killed, $proved proved equivalent, $waived waived, $failed failed; results in $results"
+[ "$total" -gt 0 ] && [ "$failed" -eq 0 ]
