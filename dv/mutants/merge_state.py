@@ -113,6 +113,8 @@ def main():
                     registers[(match.group(1), match.group(2))] = item
                 elif "u_gold." in info["name"] or "u_gate." in info["name"]:
                     sys.exit(f"register {info['name']} is not named after a variable of a copy")
+            elif "dff" in info["type"] or "latch" in info["type"] or info["type"] in ("$sr", "$anyinit"):
+                sys.exit(f"register {info['name']} of type {info['type']} is not handled")
             elif info["type"] == "$memrd_v2":
                 reads.append(item)
             elif info["type"] == "$memwr_v2":

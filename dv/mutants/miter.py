@@ -29,22 +29,19 @@ def main():
         sys.exit(f"{context} has no input i_clk")
 
     # State of the flattened context, by the path of its variable
-    state = {}
-    memories = {}
+    state = set()
+    memories = set()
     for cell_name, cell in module["cells"].items():
         if cell["type"] in FF_TYPES:
             match = re.fullmatch(r"\$driver\$(.+?)(\$\d+)?", cell_name)
             if not match:
                 sys.exit(f"register cell {cell_name} is not named after its variable")
-            state[match.group(1)] = True
+            state.add(match.group(1))
         elif cell["type"] == "$mem_v2":
-            memid = cell["parameters"]["MEMID"].lstrip("\\")
-            size = int(cell["parameters"]["SIZE"], 2)
-            offset = int(cell["parameters"]["OFFSET"], 2)
-            memories[memid] = (offset, size)
+            memories.add(cell["parameters"]["MEMID"].lstrip("\\"))
         elif cell["type"] in ("$dlatch", "$adlatch", "$dlatchsr", "$sr"):
             sys.exit(f"latch {cell_name} left after the clock gates were taken apart")
-    unknown = free - set(state) - set(memories)
+    unknown = free - state - memories
     if unknown:
         sys.exit("registers listed for the row are not in the netlist: " + ", ".join(sorted(unknown)))
 
