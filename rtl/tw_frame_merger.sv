@@ -296,8 +296,28 @@ module tw_frame_merger #(
   logic last_was_event_r;
   logic header_seen_r;
   logic [ITEM_SEQ_W-1:0] emit_lag;
+  logic [FRAME_W-1:0] last_frame_r;
+  logic [FRAME_W-1:0] skipped_frames_r;  // frames of triggered periods since the last frame header
+  logic [FRAME_W-1:0] events_from_r;  // boundary of the last switch to events
 
   assign emit_lag = close_seq_r - emit_seq_r;
+
+  // Frame number bookkeeping
+  // The last frame starts at all ones, so frame 0 after reset is one step on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_frame_r <= '1;
+      skipped_frames_r <= '0;
+      events_from_r <= '0;
+    end else if (send_header && !seq_is_event) begin
+      last_frame_r <= seq_number;
+      skipped_frames_r <= '0;
+    end else if (o_emit_item_pop && !seq_is_event) begin
+      events_from_r <= i_emit_item.number;
+    end else if (o_emit_item_pop && (i_emit_item.kind == ITEM_TO_FRAMES)) begin
+      skipped_frames_r <= skipped_frames_r + (i_emit_item.number - events_from_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) header_seen_r <= 1'b0;
@@ -331,12 +351,12 @@ module tw_frame_merger #(
   emit_not_ahead_of_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !emit_lag[ITEM_SEQ_W-1]);
 
-  // Frames of a triggered period are not sent, so consecutive frame headers
-  // step by one only within a triggerless period.
-  frame_numbers_rise :
+  // Frames of a triggered period are not sent, so a frame header after a
+  // switch back to frames steps over them as well.
+  frame_numbers_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send_header && header_seen_r && !seq_is_event && !last_was_event_r |->
-      header_word[FRAME_W-1:0] > last_number_r);
+      send_header && !seq_is_event |->
+      header_word[FRAME_W-1:0] == last_frame_r + FRAME_W'(1) + skipped_frames_r);
 
   event_numbers_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
