@@ -183,6 +183,131 @@ module tw_formal_table (
     end
   end
 
+  // INDUCTION INVARIANTS
+  // The stored entry of each table RAM and its read register, at the
+  // tracked word and lane, tie the store to the model. The store's
+  // registers are copied to local names first, because the prover's front
+  // end fails on hierarchical names inside the checks.
+  localparam int TABLES = CHANNELS + 1;
+
+  typedef logic [TABLE_PTR_W-1:0] table_t;
+
+  entry_t [TABLES-1:0] stored;
+  entry_t [TABLES-1:0] read_out;
+  logic [TABLES-1:0] engine_owned;
+  logic [TABLES-1:0] group_owned;
+  logic [TABLES-1:0] store_read;
+  logic [TABLES-1:0][LANE_W-1:0] store_lane;
+  entry_t [TABLES-1:0] store_entry;
+  table_t [CHANNELS-1:0] store_ptr;
+  table_t store_spare;
+  logic [2:0] store_guard;
+  logic store_spare_ready;
+  logic store_wr_en;
+  logic store_swap;
+  logic store_invalidate;
+  logic [TABLE_ADDR_W-1:0] store_wr_addr;
+  entry_t store_wr_entry;
+  logic [CHAN_W-1:0] store_swap_channel;
+  logic [2:0] stage_valid;
+  logic [2:0] stage_cal;
+  table_t [2:0] stage_ptr;
+  logic [TABLE_ADDR_W-1:0] stage1_word;
+  logic [LANE_W-1:0] stage1_lane;
+
+  for (genvar t = 0; t < TABLES; t++) begin : g_table_copy
+    assign stored[t] = u_store.g_table[t].u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[tracked_word][tracked_lane*F_W+:F_W];
+    assign read_out[t] = u_store.g_table[t].u_ram.g_macro.g_row[0].g_col[0].u_macro.rd_out[tracked_lane*F_W+:F_W];
+    assign engine_owned[t] = u_store.owner_r[t].engine;
+    assign group_owned[t] = u_store.owner_r[t].group == '0;
+    assign store_read[t] = u_store.read_r[t];
+    assign store_lane[t] = u_store.lane_r[t];
+    assign store_entry[t] = u_store.entry_r[t];
+  end
+
+  assign store_ptr = u_store.ptr_r;
+  assign store_spare = u_store.spare_r;
+  assign store_guard = 3'(u_store.guard_r);
+  assign store_spare_ready = u_store.spare_ready_r;
+  assign store_wr_en = u_store.wr_en_r;
+  assign store_swap = u_store.swap_r;
+  assign store_invalidate = u_store.invalidate_r;
+  assign store_wr_addr = u_store.wr_addr_r;
+  assign store_wr_entry = u_store.wr_data_r[tracked_lane*F_W+:F_W];
+  assign store_swap_channel = u_store.swap_channel_r;
+  assign stage_valid = {u_store.s3_valid_r[0], u_store.s2_valid_r[0], u_store.s1_valid_r[0]};
+  assign stage_cal = {u_store.s3_cal_r[0], u_store.s2_cal_r[0], u_store.s1_cal_r[0]};
+  assign stage_ptr = {u_store.s3_ptr_r[0], u_store.s2_ptr_r[0], u_store.s1_ptr_r[0]};
+  assign stage1_word = TABLE_ADDR_W'(u_store.s1_word_r[0]);
+  assign stage1_lane = u_store.s1_lane_r[0];
+
+  function automatic logic free_for_reads(input table_t table_index, input logic [TABLES-1:0] engine);
+    return int'(table_index) < TABLES && !engine[table_index];
+  endfunction
+
+  always_comb begin
+    if (!start_r) begin
+      // pointers, owners and the guard
+      a_pointers_distinct :
+      assert (store_ptr[0] != store_ptr[1] && store_spare != store_ptr[0]
+          && store_spare != store_ptr[1] && int'(store_spare) < TABLES);
+      a_channel_tables_read_only :
+      assert (free_for_reads(store_ptr[0], engine_owned) && free_for_reads(store_ptr[1], engine_owned));
+      a_one_group : assert (group_owned == '1);
+      a_spare_owner : assert (engine_owned[store_spare] == (store_guard == '0));
+      a_spare_ready : assert (store_spare_ready == (store_guard == '0 && !store_swap));
+      a_guard_range : assert (int'(store_guard) <= TBL_LATENCY + 2);
+
+      // engine port copies
+      a_port_copy : assert (store_wr_en == wr_en_r && store_swap == swap_r
+          && store_invalidate == invalidate_r);
+      if (wr_en_r) a_write_copy : assert (store_wr_addr == wr_addr_r && store_wr_entry == wr_entry_r);
+      if (swap_r) a_swap_channel_copy : assert (store_swap_channel == CHAN_W'(swap_channel_r));
+
+      // table contents
+      if (spare_known_r) a_spare_stored : assert (stored[store_spare] == spare_entry_r);
+      if (known_r[0]) a_table0_stored : assert (stored[store_ptr[0]] == entry_r[0]);
+      if (known_r[1]) a_table1_stored : assert (stored[store_ptr[1]] == entry_r[1]);
+
+      // reads in flight
+      a_stage_valid : assert (stage_valid == pipe_valid_r[2:0]);
+      a_stage_cal : assert (((stage_cal ^ pipe_cal_r[2:0]) & stage_valid) == '0);
+      a_stage_owned :
+      assert ((!(stage_valid[0] && stage_cal[0]) || free_for_reads(stage_ptr[0], engine_owned))
+          && (!(stage_valid[1] && stage_cal[1]) || free_for_reads(stage_ptr[1], engine_owned))
+          && (!(stage_valid[2] && stage_cal[2]) || free_for_reads(stage_ptr[2], engine_owned)));
+      if (pipe_valid_r[0] && pipe_cal_r[0] && pipe_check_r[0]) begin
+        a_stage1_entry : assert (stage1_word == tracked_word && stage1_lane == tracked_lane
+            && stored[stage_ptr[0]] == pipe_entry_r[0]);
+      end
+      a_stage_guarded :
+      assert ((!(stage_valid[0] && stage_cal[0] && stage_ptr[0] == store_spare)
+              || int'(store_guard) >= TBL_LATENCY + 1)
+          && (!(stage_valid[1] && stage_cal[1] && stage_ptr[1] == store_spare)
+              || int'(store_guard) >= TBL_LATENCY)
+          && (!(stage_valid[2] && stage_cal[2] && stage_ptr[2] == store_spare)
+              || int'(store_guard) >= TBL_LATENCY - 1));
+      if (req_lead_r) begin
+        if (lead_cal_r && stage_ptr[0] == store_spare) begin
+          a_lead_guarded : assert (int'(store_guard) == TBL_LATENCY + 2);
+        end
+        a_lead_cal : assert (stage_cal[0] == lead_cal_r);
+        if (lead_cal_r) a_lead_owned : assert (free_for_reads(stage_ptr[0], engine_owned));
+        if (lead_cal_r && lead_check_r) a_lead_entry : assert (stored[stage_ptr[0]] == lead_entry_r);
+      end
+      if (pipe_valid_r[1] && pipe_cal_r[1]) begin
+        a_stage2_read : assert (store_read[stage_ptr[1]]);
+        if (pipe_check_r[1]) begin
+          a_stage2_entry : assert (store_lane[stage_ptr[1]] == tracked_lane
+              && read_out[stage_ptr[1]] == pipe_entry_r[1]);
+        end
+      end
+      if (pipe_valid_r[2] && pipe_cal_r[2] && pipe_check_r[2]) begin
+        a_stage3_entry : assert (store_entry[stage_ptr[2]] == pipe_entry_r[2]);
+      end
+    end
+  end
+
   // PROPERTIES
   logic response_ok;
 
