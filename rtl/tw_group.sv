@@ -2,7 +2,10 @@
 module tw_group #(
     parameter int NUM_TAPS = tw_pkg::NUM_TAPS_MAX,
     parameter int CHANNELS = tw_pkg::GROUP_CHANNELS,
-    parameter int FIRST_CHANNEL = 0
+    parameter int FIRST_CHANNEL = 0,
+    parameter int BUF_DEPTH = tw_pkg::BUF_DEPTH,
+    parameter int INDEX_STEP = tw_pkg::INDEX_STEP,
+    parameter int INDEX_SLOTS = tw_pkg::INDEX_SLOTS
 ) (
     input  logic                                                            i_clk,
     input  logic                                                            i_rst_n,
@@ -233,7 +236,11 @@ module tw_group #(
   end
 
   // LATENCY BUFFER
-  tw_group_buffer u_buffer (
+  tw_group_buffer #(
+      .DEPTH      (BUF_DEPTH),
+      .INDEX_STEP (INDEX_STEP),
+      .INDEX_SLOTS(INDEX_SLOTS)
+  ) u_buffer (
       .i_clk         (i_clk),
       .i_clk_write   (group_clk),
       .i_rst_n       (i_rst_n),
