@@ -4,4 +4,5 @@ dv/formal/tw_table_checker.sv
 dv/formal/tw_table_order_checker.sv
 dv/formal/tw_event_checker.sv
 dv/formal/tw_power_checker.sv
+dv/formal/tw_frames_checker.sv
 dv/formal/tw_checker_binds.sv
