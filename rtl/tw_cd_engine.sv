@@ -46,7 +46,7 @@ module tw_cd_engine
   localparam int SHIFT_W = 4;
   localparam int TICK_W = 12;  // one timeout unit is 4,096 cycles
   localparam int UNITS_W = 16;
-  localparam int SCALE_BITS = F_W - 1;  // F is (2 C_k + h_k) >> (N - 11)
+  localparam int SCALE_BITS = F_W - 1;  // F is (2 C_k + h_k + 2^(N - 12)) >> (N - 11)
 
   // STATE
   cal_state_e state_r;
@@ -117,6 +117,8 @@ module tw_cd_engine
   logic [BIN_W-1:0] pass2_bin_r;
   logic [HIST_W-1:0] pass2_count_r;
   logic [LOW_W-1:0] below_low_r;  // low half of C_k in stage 2
+  logic [LOW_W-1:0] round_start;  // 2^(N - 13), 0 at N = 12
+  logic round_bit;  // 2^(N - 12) at N = 12
   logic [LOW_W:0] below_low_sum;
   logic [LOW_W:0] pass2_sum_low;
   logic pass3_valid_r;
@@ -453,12 +455,17 @@ module tw_cd_engine
   // after the low half with the carries registered between, because a
   // 27-bit carry chain fills most of the period. Both restart while the
   // pass waits.
+  //
+  // The rounding term 2^(N - 12) costs no adder: the running sum starts at
+  // half of it, and at N = 12 it is the bit that doubling leaves empty.
+  assign round_start = LOW_W'(((LOW_W + 2)'(1) << shift_r) >> 2);
+  assign round_bit = (shift_r == SHIFT_W'(1));
   assign below_low_sum = {1'b0, below_low_r} + {1'b0, pass2_count_r[LOW_W-1:0]};
-  assign pass2_sum_low = {below_low_r[LOW_W-2:0], 1'b0} + {1'b0, pass2_count_r[LOW_W-1:0]};
+  assign pass2_sum_low = {below_low_r[LOW_W-2:0], round_bit} + {1'b0, pass2_count_r[LOW_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (build_wait_r) begin
-      below_low_r  <= '0;
+      below_low_r  <= round_start;
       below_high_r <= '0;
     end else if (advance) begin
       if (pass2_valid_r) begin
@@ -510,7 +517,8 @@ module tw_cd_engine
     end
   end
 
-  // Scale and clamp. The sum is at most 2^(N+1), which scales to 4,096.
+  // Scale and clamp. The sum is at most 2^(N+1) + 2^(N-12), which scales
+  // to 4,096.
   always_comb begin
     pass4_scaled = pass4_sum_r >> shift_r;
     if (pass4_scaled[SUM_W-1:F_W] != '0) begin
