@@ -468,8 +468,11 @@ switch of readout mode also takes a place in the same queue, which has 32,
 and counts against the 16. The count is taken two cycles before the push,
 so a place freed in those cycles is only seen by a later trigger.
 In the corner where 32 places are taken (the stream stalled for many frames
-while the mode keeps changing), the mode change takes effect at the next
-boundary with a free place.
+while the mode keeps changing), the APPLY that changes the mode waits with
+all its values for the next boundary with a free place, as section Registers
+describes. The places are counted in the last cycle of the frame before the
+boundary, so a place freed in the last three cycles of a frame is only seen
+at the boundary after.
 
 Each group keeps its hits in a latency buffer of 512 hits, in the order
 they arrive. A time index records the buffer's write pointer at the start
@@ -854,8 +857,8 @@ nothing.
    * - 0x024
      - APPLY
      - W, R
-     - write 1 to bit 0: apply the A registers; read: bit 0 set while an
-       apply is pending
+     - write 1 to bit 0: apply the A registers; read: bit 0 set from an
+       APPLY write until its values are active
    * - 0x030
      - TRIG_LAT
      - RW, B
@@ -945,6 +948,16 @@ host can write them in any order. A write whose access completes at the
 rising edge that is itself a frame boundary takes effect at the boundary
 after it.
 
+An APPLY that changes MODE.readout also needs a place in the readout queue
+at its boundary (section Triggered events). When no place is free there,
+none of its values becomes active. They wait, with APPLY reading 1, and all
+become active together at the first boundary with a free place. Until then
+the values active before stay in force, and B registers take effect at
+their own boundaries as usual. A further APPLY while values wait behaves as
+the later of two APPLY writes before one boundary: its values replace the
+waiting ones. If they keep the active readout mode, they need no place and
+become active at the next boundary, so no mode change takes place.
+
 ``o_irq`` is high, one cycle after the event, while any IRQ_STATUS bit is
 set whose IRQ_ENABLE bit is set. It follows a write of IRQ_ENABLE or
 IRQ_STATUS one cycle after the write. IRQ_STATUS.HIT_LOST and ``o_irq`` are
@@ -966,6 +979,14 @@ Where requests meet
      - the bit stays set
    * - Two APPLY writes before one boundary
      - the values captured by the later one become active
+   * - Readout mode change at a boundary where the readout queue has no
+       free place
+     - no value of that APPLY becomes active, all wait for the first
+       boundary with a free place and APPLY reads 1 until then
+   * - APPLY while an earlier APPLY waits for a place in the readout queue
+     - the later values replace the waiting ones and become active
+       together, at the next boundary if they keep the active readout
+       mode, otherwise at the first boundary with a free place
    * - APPLY in the cycle before a boundary
      - the boundary after that one
    * - Two edges of one channel in one cycle, one FIFO slot free
