@@ -138,6 +138,14 @@ module tw_formal_order (
   assign abandon = u_engine.abandon;
   assign build_next = (u_engine.state_nxt == CAL_BUILD);
 
+  // Rounding term 2^(N - 12): half of it starts the running sum, and at
+  // N = 12 the whole of it is the low bit of the doubled sum.
+  ghost_t round_half;
+  logic   round_bit;
+
+  assign round_half = (ghost_t'(1) << shift) >> 2;
+  assign round_bit = (shift == 4'd1);
+
   // The sum that stage 3 hands to stage 4, as the engine adds it.
   assign pass3_sum[LOW_W-1:0] = pass3_sum_low[LOW_W-1:0];
   assign pass3_sum[HIST_W:LOW_W] = {below_high, pass3_below_bit} +
@@ -164,7 +172,7 @@ module tw_formal_order (
 
   always_ff @(posedge i_clk) begin
     if (build_wait) begin
-      below_r <= '0;
+      below_r <= round_half;
     end else if (advance && stage_valid[2]) begin
       below_r <= below_r + ghost_t'(pass2_count);
     end
@@ -185,7 +193,7 @@ module tw_formal_order (
   // read. Its counts must not add up to more than the collection.
   always_comb begin
     if (!start_r && pass_r && advance && stage_valid[1]) begin
-      assume (taken + ghost_t'(histogram_data) <= collected);
+      assume (taken + ghost_t'(histogram_data) <= collected + round_half);
     end
   end
 
@@ -348,25 +356,25 @@ module tw_formal_order (
       (below_high == stage3_below_r[HIST_W-1:LOW_W] &&
       pass3_below_bit == stage3_below_r[LOW_W-1] &&
       pass3_count_high == stage3_count_r[HIST_W-1:LOW_W] &&
-      pass3_sum_low == {stage3_below_r[LOW_W-2:0], 1'b0} + (LOW_W + 1)'(stage3_count_r[LOW_W-1:0]) &&
+      pass3_sum_low == {stage3_below_r[LOW_W-2:0], round_bit} + (LOW_W + 1)'(stage3_count_r[LOW_W-1:0]) &&
       below_carry == stage3_low_sum[LOW_W] &&
       stage3_below_r <= below_r && stage3_count_r <= below_r &&
       below_r == stage3_below_r + stage3_count_r &&
-      ghost_t'(pass3_sum) == (stage3_below_r << 1) + stage3_count_r));
+      ghost_t'(pass3_sum) == (stage3_below_r << 1) + ghost_t'(round_bit) + stage3_count_r));
 
   a_taken_within_collection :
   assert property (@(posedge i_clk) start_r || !pass_r ||
-      (below_r <= collected && (!stage_valid[2] || ghost_t'(pass2_count) <= collected) &&
-      taken <= collected));
+      (below_r >= round_half && below_r <= collected + round_half &&
+      (!stage_valid[2] || ghost_t'(pass2_count) <= collected) && taken <= collected + round_half));
 
   // Running sum never decreases
   a_stage4_below_sum :
   assert property (@(posedge i_clk) start_r || !(pass_r && stage_valid[4]) ||
-      ghost_t'(pass4_sum) <= (below_r << 1));
+      ghost_t'(pass4_sum) <= (below_r << 1) + ghost_t'(round_bit));
 
   a_stage4_below_stage3 :
   assert property (@(posedge i_clk) start_r || !(pass_r && stage_valid[4] && stage_valid[3]) ||
-      ghost_t'(pass4_sum) <= (stage3_below_r << 1));
+      ghost_t'(pass4_sum) <= (stage3_below_r << 1) + ghost_t'(round_bit));
 
   a_stage4_not_below_stage5 :
   assert property (@(posedge i_clk) start_r || !(pass_r && stage_valid[4] && seen_r) ||
