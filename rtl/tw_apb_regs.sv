@@ -20,6 +20,7 @@ module tw_apb_regs #(
     output logic                                                   o_pslverr,
     input  logic                                                   i_frame_last,
     input  logic         [tw_pkg::FRAME_W-1:0]                     i_frame_number,
+    input  logic                                                   i_switch_room,
     output tw_pkg::cfg_t                                           o_cfg,
     input  logic         [   NUM_CHANNELS-1:0][tw_pkg::LOST_W-1:0] i_lost_inc,
     input  logic         [   NUM_CHANNELS-1:0]                     i_enc_err,
@@ -352,8 +353,14 @@ module tw_apb_regs #(
   frame_set_t active_frame_r;
   logic apply_pending_r;
   logic apply_write;
+  logic apply_take;
 
   assign apply_write = (write_sel == SEL_APPLY) && i_pstrb[0] && i_pwdata[0];
+
+  // A readout change takes a place in the readout queue at the boundary.
+  // Without a free place the whole set waits, so that it stays consistent.
+  assign apply_take = i_frame_last && apply_pending_r &&
+      ((pending_r.readout == active_apply_r.readout) || i_switch_room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,7 +375,7 @@ module tw_apb_regs #(
       apply_pending_r <= 1'b0;
     end else if (apply_write) begin
       apply_pending_r <= 1'b1;
-    end else if (i_frame_last) begin
+    end else if (apply_take) begin
       apply_pending_r <= 1'b0;
     end
   end
@@ -376,7 +383,7 @@ module tw_apb_regs #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_apply_r <= APPLY_SET_RESET;
-    end else if (i_frame_last && apply_pending_r) begin
+    end else if (apply_take) begin
       active_apply_r <= pending_r;
     end
   end
@@ -708,5 +715,33 @@ module tw_apb_regs #(
 
   a_channels_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cfg.ch_en & ~CHANNEL_MASK) == '0);
+
+  // Reset also changes the sets, so the cycle after it is left out
+  a_apply_only_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      active_apply_r
+  ) |-> $past(
+      i_frame_last && apply_pending_r
+  ));
+
+  a_apply_waits_for_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_last && apply_pending_r && (pending_r.readout != active_apply_r.readout)
+    && !i_switch_room |=> apply_pending_r && $stable(
+      active_apply_r
+  ));
+
+  a_apply_pending_until_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
+      apply_pending_r
+  ) |-> $past(
+      apply_take
+  ) && (active_apply_r == $past(
+      pending_r
+  )));
 
 endmodule

@@ -60,6 +60,7 @@ module tw_tdc #(
   logic table_swap;
   logic [NUM_CHANNELS-1:0] gated;
   logic trig_lost;
+  logic switch_room;
 
   tw_apb_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -79,6 +80,7 @@ module tw_tdc #(
       .o_pslverr     (o_pslverr),
       .i_frame_last  (frame_last),
       .i_frame_number(count[COUNT_W-1:CYCLE_W]),
+      .i_switch_room (switch_room),
       .o_cfg         (cfg),
       .i_lost_inc    (lost_inc_r),
       .i_enc_err     (enc_err),
@@ -150,7 +152,8 @@ module tw_tdc #(
       .o_window_stop  (window_stop),
       .o_readout      (record_readout),
       .o_switch_stamp (switch_stamp),
-      .o_switch_recent(switch_recent)
+      .o_switch_recent(switch_recent),
+      .o_switch_room  (switch_room)
   );
 
   // GROUPS

@@ -28,7 +28,8 @@ module tw_trigger #(
     // readout mode of the records, for the full-buffer policy
     output tw_pkg::readout_e                           o_readout,
     output logic             [    tw_pkg::STAMP_W-1:0] o_switch_stamp,
-    output logic                                       o_switch_recent
+    output logic                                       o_switch_recent,
+    output logic                                       o_switch_room
 );
 
   import tw_pkg::*;
@@ -255,6 +256,7 @@ module tw_trigger #(
   end
 
   assign o_readout = mode_r;
+  assign o_switch_room = item_room_r;
   assign o_switch_stamp = switch_stamp_r;
   assign o_switch_recent = !switch_age_r[SWITCH_AGE_W-1];
 
@@ -552,6 +554,15 @@ module tw_trigger #(
 
   a_no_trigger_with_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trig_push && (to_events || to_frames)));
+
+  // The register block applies a readout change only with room in the
+  // frame's last cycle. The room holds until the switch, because only
+  // triggers push meanwhile and they stop at 16 places.
+  a_switch_finds_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (at_events_cycle_r && (mode_r == READOUT_TRIGGERLESS) && (i_readout == READOUT_TRIGGERED))
+      || (at_frames_cycle_r && (mode_r == READOUT_TRIGGERED) && (i_readout == READOUT_TRIGGERLESS))
+      |-> item_room_r);
 
   a_room_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
