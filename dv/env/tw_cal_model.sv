@@ -129,12 +129,13 @@ class tw_cal_model;
     end
   endfunction
 
-  // F(k) = clamp((2 C_k + h_k) >> (N - 11), 1, 4095)
+  // F(k) = clamp((2 C_k + h_k + 2^(N - 12)) >> (N - 11), 1, 4095)
   function void compute_table(int counts[], int hits_log2, ref int entry[]);
     longint below = 0;
+    longint half = longint'(1) << (hits_log2 - 12);
     entry = new[num_taps];
     for (int code = 0; code < num_taps; code++) begin
-      longint value = (2 * below + longint'(counts[code])) >>> (hits_log2 - 11);
+      longint value = (2 * below + longint'(counts[code]) + half) >>> (hits_log2 - 11);
       if (value < F_MIN) value = F_MIN;
       if (value > F_MAX) value = F_MAX;
       entry[code] = int'(value);

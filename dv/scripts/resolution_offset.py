@@ -26,10 +26,12 @@ def code_shares(cumulative):
     return (lower + upper) / 2.0 / LSB_PS, (upper - lower) / PERIOD_PS
 
 
-# The engine's table: F(k) = clamp((2 C_k + h_k) >> (N - 11), 1, 4095)
-def engine_table(counts, hits_log2):
+# The engine's table, F(k) = clamp((2 C_k + h_k + 2^(N - 12)) >> (N - 11), 1, 4095),
+# and the truncating table that it replaced, for comparison
+def engine_table(counts, hits_log2, rounded=True):
     below = np.concatenate(([0], np.cumsum(counts)[:-1]))
-    return np.clip((2 * below + counts) >> (hits_log2 - 11), 1, 4095)
+    half = (1 << (hits_log2 - 12)) if rounded else 0
+    return np.clip((2 * below + counts + half) >> (hits_log2 - 11), 1, 4095)
 
 
 # Mean error of a calibrated hit at a uniform phase, in LSB (reported time
@@ -43,20 +45,23 @@ def main():
     shares = [code_shares(lines[channel]) for channel in (0, 1)]
     hits = 1 << HITS_LOG2
 
-    exact = [channel_bias(m, s, np.clip(np.floor((2 * np.concatenate(([0.0], np.cumsum(s * hits)[:-1])) +
-                                                   s * hits) / 2.0 ** (HITS_LOG2 - 11)), 1, 4095))
-             for m, s in shares]
-    print(f"expected counts: bias {exact[0]:+.3f} and {exact[1]:+.3f} LSB, difference {exact[1] - exact[0]:+.3f} LSB")
+    for rounded, name in ((False, "truncated"), (True, "rounded")):
+        half = 0.5 if rounded else 0.0
+        exact = [channel_bias(m, s, np.clip(np.floor((2 * np.concatenate(([0.0], np.cumsum(s * hits)[:-1])) +
+                                                       s * hits) / 2.0 ** (HITS_LOG2 - 11) + half), 1, 4095))
+                 for m, s in shares]
+        print(f"{name} table, expected counts: bias {exact[0]:+.3f} and {exact[1]:+.3f} LSB, "
+              f"difference {exact[1] - exact[0]:+.3f} LSB")
 
-    rng = np.random.default_rng(1)
-    biases = np.array([[channel_bias(m, s, engine_table(rng.multinomial(hits, s), HITS_LOG2)) for m, s in shares]
-                       for _ in range(SEEDS)])
-    difference = biases[:, 1] - biases[:, 0]
-    print(f"{SEEDS} tables of 2^{HITS_LOG2} codes a channel: bias {biases.mean():+.3f} LSB a channel "
-          f"(spread {biases.std():.3f}), difference {difference.mean():+.3f} LSB, spread {difference.std():.3f} LSB "
-          f"(T / sqrt(6 N) = {4096.0 / np.sqrt(6.0 * hits):.3f})")
-    print(f"share of table pairs with a difference of at least {MEASURED_LSB} LSB: "
-          f"{np.mean(np.abs(difference) >= MEASURED_LSB):.3f}")
+        rng = np.random.default_rng(1)
+        biases = np.array([[channel_bias(m, s, engine_table(rng.multinomial(hits, s), HITS_LOG2, rounded))
+                            for m, s in shares] for _ in range(SEEDS)])
+        difference = biases[:, 1] - biases[:, 0]
+        print(f"{name} table, {SEEDS} tables of 2^{HITS_LOG2} codes a channel: bias {biases.mean():+.3f} LSB "
+              f"a channel (spread {biases.std():.3f}), difference {difference.mean():+.3f} LSB, "
+              f"spread {difference.std():.3f} LSB (T / sqrt(6 N) = {4096.0 / np.sqrt(6.0 * hits):.3f})")
+        print(f"{name} table, share of table pairs with a difference of at least {MEASURED_LSB} LSB: "
+              f"{np.mean(np.abs(difference) >= MEASURED_LSB):.3f}")
     return 0
 
 

@@ -274,7 +274,7 @@ module tb_cd_engine #(
     longint value;
     below = 0;
     for (int k = 0; k < NUM_TAPS; k++) begin
-      value = (2 * below + longint'(hist[k])) >> (n - 11);
+      value = (2 * below + longint'(hist[k]) + (longint'(1) << (n - 12))) >> (n - 11);
       if (value < F_MIN) begin
         value = F_MIN;
         clamped_low++;

@@ -34,12 +34,12 @@ def main():
         print(f"TB FAIL accuracy: no measured entry for codes {missing[:10]}")
         return 1
 
-    # Expected table: middle of each bin as a fraction of the period, less
-    # the half LSB that the shift truncates on average
+    # Expected table: middle of each bin as a fraction of the period, which
+    # the rounded table hits with no offset
     cumulative = np.cumsum([widths[tap] for tap in sorted(widths)])
     lower = np.concatenate(([0.0], cumulative[:-1]))
     middle = (lower + cumulative)[:span] / 2.0 / PERIOD_PS
-    expected = FINE_ONE * middle - 0.5
+    expected = FINE_ONE * middle
     sigma = FINE_ONE * np.sqrt(middle * (1.0 - middle) / 2.0**hits_log2)
     measured = np.array([table[code] for code in range(span)], dtype=float)
     inl = measured - expected
