@@ -14,6 +14,10 @@ class tw_ref_model;
   longint schedule_from[$];
   bit apply_pending;
   longint apply_boundary;
+  longint apply_active;  // boundary from which the last APPLY's values are active
+  tw_cfg waiting;  // APPLY values that wait for a place in the readout queue
+  longint full_from = -1;  // boundaries of a full readout queue, as the testbench
+  longint full_until = -1;  // arranges them: from full_from up to full_until
 
   // HITS
   tw_exp_hit hits[$];  // every expected hit of every epoch
@@ -64,6 +68,10 @@ class tw_ref_model;
     schedule.push_back(reset_cfg);
     schedule_from.push_back(0);
     apply_pending = 1'b0;
+    apply_active = 0;
+    waiting = null;
+    full_from = -1;
+    full_until = -1;
     enc_err_count = 0;
     for (int channel = 0; channel < num_channels; channel++) begin
       p0_count[channel] = 0;
@@ -76,6 +84,7 @@ class tw_ref_model;
   endfunction
 
   function tw_cfg cfg_at(longint cycle);
+    release_waiting(cycle);
     for (int i = schedule.size() - 1; i >= 0; i--) begin
       if (schedule_from[i] <= cycle) return schedule[i];
     end
@@ -84,7 +93,9 @@ class tw_ref_model;
 
   // Configuration that becomes active at a boundary, made from the last one
   local function tw_cfg change_at(longint boundary);
-    int last = schedule.size() - 1;
+    int last;
+    release_waiting(boundary);
+    last = schedule.size() - 1;
     if (schedule_from[last] > boundary) begin
       $fatal(1, "model: configuration change at %0d before %0d", boundary, schedule_from[last]);
     end
@@ -143,15 +154,7 @@ class tw_ref_model;
         if (written.tdl_span > 384) written.tdl_span = 384;
       end
       12'h024: begin
-        if (data[0] && strb[0]) begin
-          next = change_at(boundary);
-          next.ch_en = written.ch_en;
-          next.triggered = written.triggered;
-          next.edge_mode = written.edge_mode;
-          next.half = written.half;
-          next.tot_max = written.tot_max;
-          next.tdl_span = written.tdl_span;
-        end
+        if (data[0] && strb[0]) apply(boundary);
       end
       12'h030: begin
         written.trig_lat = int'(value[12:0]);
@@ -186,6 +189,51 @@ class tw_ref_model;
       end
       default: ;
     endcase
+  endfunction
+
+  // APPLY
+  local function void copy_shadows(tw_cfg source, tw_cfg target);
+    target.ch_en = source.ch_en;
+    target.triggered = source.triggered;
+    target.edge_mode = source.edge_mode;
+    target.half = source.half;
+    target.tot_max = source.tot_max;
+    target.tdl_span = source.tdl_span;
+  endfunction
+
+  // Values that change the readout mode at a boundary where the readout
+  // queue is full wait for the first boundary with a free place, and a later
+  // APPLY replaces them. Values that keep the mode in force need no place.
+  local function void apply(longint boundary);
+    bit in_force = cfg_at(boundary - 1).triggered;
+    if (written.triggered != in_force && boundary >= full_from && boundary < full_until) begin
+      waiting = written.copy();
+      apply_active = full_until;
+      return;
+    end
+    waiting = null;
+    copy_shadows(written, change_at(boundary));
+    apply_active = boundary;
+  endfunction
+
+  local function void release_waiting(longint cycle);
+    tw_cfg values = waiting;
+    if (values == null || cycle < full_until) return;
+    waiting = null;
+    copy_shadows(values, change_at(full_until));
+  endfunction
+
+  // The testbench keeps every place of the readout queue taken at the
+  // boundaries from first_boundary on, and frees one before free_boundary
+  function void queue_full_between(longint first_boundary, longint free_boundary);
+    full_from  = first_boundary;
+    full_until = free_boundary;
+  endfunction
+
+  // APPLY reads 1 from the write until the cycle its values become active.
+  // A read near that boundary may see either value.
+  function bit apply_reads(longint cycle);
+    return cycle < apply_active;
   endfunction
 
   // EDGES

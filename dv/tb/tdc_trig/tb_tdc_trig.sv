@@ -1270,6 +1270,202 @@ module tb_tdc_trig #(
     finish(1'b0);
   endtask
 
+  // APPLY reads 1 while written values are not yet active. The model's
+  // answer is taken at the read's first cycle, far from any boundary.
+  task automatic check_apply(string when);
+    logic [31:0] value;
+    logic [31:0] expected = {31'd0, env.model.apply_reads(env.count)};
+    env.read_reg(APPLY, value);
+    if (value !== expected) begin
+      env.fail($sformatf("APPLY reads %0h %s, expected %0h", value, when, expected));
+    end
+  endtask
+
+  // The queue is filled as in queue_full, so the switch to TRIGGERLESS
+  // applied for frame 22 finds all 32 places taken and waits while the
+  // stream stays stalled. A further APPLY in frame 22 keeps that switch and
+  // changes the channels and edges, so its values wait as well. The APPLY
+  // in frame 23 asks for the mode in force, TRIGGERED, so its values need no
+  // place and are active from frame 24 with no switch. After the release
+  // the block must run triggered on the new channels and edges until the
+  // plain switch at frame 28.
+  task automatic test_queue_apply();
+    localparam int SWITCHES = 20;
+    localparam int LATENCY = 1000;
+    localparam int WINDOW = 575;
+    localparam logic [63:0] FEWER_CHANNELS = 64'h0F0F_0F0F_0F0F_0F0F;
+    logic [63:0] fewer = ALL_CHANNELS & FEWER_CHANNELS;
+    longint stall_start = frame_start(2) + 100;
+    longint held_boundary = frame_start(2 + SWITCHES);
+    longint back_boundary = held_boundary + 2 * FRAME;
+    longint release_count = back_boundary + 600;
+    longint free_boundary = back_boundary + FRAME;
+    longint switch_boundary = free_boundary + 3 * FRAME;
+    longint last_frame = switch_boundary / FRAME + 2;
+    int triggers_in[int];
+    int kept = 0;
+    int sent_before = 0;
+    int first_after = -1;
+    bit numbers_seen[longint];
+    cycle_list_t stall_triggers;
+    cycle_list_t later_triggers;
+    logic [31:0] value;
+
+    env.board.expect_no_loss = 1'b1;
+    env.board.mixed_loss = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    env.max_cycles = 200000;
+    switches_queued = 1'b1;
+    check_close = 1'b1;
+    fast_quiet = 1'b1;
+    triggers_in[3] = 7;
+    triggers_in[5] = 8;
+    triggers_in[7] = 3;
+    env.model.queue_full_between(held_boundary, free_boundary);
+
+    // Triggerless from frame 1
+    env.write_reg(CH_EN_LO, ALL_CHANNELS[31:0]);
+    if (NUM_CHANNELS > 32) env.write_reg(CH_EN_HI, ALL_CHANNELS[63:32]);
+    env.write_reg(MODE, mode_value(1'b0, 0, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    env.write_reg(TRIG_LAT, 32'(LATENCY));
+    env.write_reg(TRIG_WIN, 32'(WINDOW));
+
+    // Hits on the even channels, a burst in the blocked frame
+    for (int channel = 0; channel < NUM_CHANNELS; channel += 2) begin
+      void'(env.gen.poisson(channel, frame_start(1) + 50, frame_start(last_frame + 1), 0.4, 1000.0,
+                            20000.0));
+    end
+    hits(ALL_CHANNELS, frame_start(2) + 300, frame_start(2) + 1800, 6.0);
+
+    env.wait_count(stall_start);
+    env.sink.stall(int'(release_count - stall_start));
+    note_stall(stall_start, release_count - stall_start);
+
+    // One switch at every boundary, triggers mid-frame
+    foreach (triggers_in[frame]) begin
+      hits_around(frame_start(frame) + 1200 - LATENCY + 250);
+      for (int i = 0; i < triggers_in[frame]; i++) begin
+        stall_triggers.push_back(frame_start(frame) + 1200 + 350 * i);
+      end
+    end
+    stall_triggers.push_back(held_boundary + 2500);
+    stall_triggers.push_back(held_boundary + FRAME + 2500);
+    start_triggers(stall_triggers);
+    for (int switch_index = 1; switch_index <= SWITCHES; switch_index++) begin
+      env.wait_count(frame_start(2 + switch_index) - 1500);
+      env.write_reg(MODE, mode_value(switch_index % 2 == 1, 0, 1'b0));
+      env.write_reg(APPLY, 32'd1);
+    end
+    if (env.count >= held_boundary - 100) env.fail("last switch written too late");
+
+    // Further APPLY that keeps the switch
+    env.wait_count(held_boundary + 300);
+    check_apply("with the switch waiting");
+    env.wait_count(held_boundary + 1000);
+    env.write_reg(CH_EN_LO, fewer[31:0]);
+    if (NUM_CHANNELS > 32) env.write_reg(CH_EN_HI, fewer[63:32]);
+    env.write_reg(MODE, mode_value(1'b0, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    check_apply("after the APPLY that keeps the switch");
+
+    // Further APPLY back to the mode in force
+    env.wait_count(held_boundary + FRAME + 300);
+    check_apply("with the new values waiting");
+    env.wait_count(held_boundary + FRAME + 1000);
+    env.write_reg(MODE, mode_value(1'b1, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    check_apply("after the APPLY back to TRIGGERED");
+    env.wait_count(back_boundary + 300);
+    check_apply("from the boundary after the APPLY back to TRIGGERED");
+
+    // Triggered readout after the release, then a plain switch
+    later_triggers = random_times(free_boundary + 1200, switch_boundary - 800, 600, 1500);
+    hits_in_windows(later_triggers, LATENCY, WINDOW, 2.0);
+    start_triggers(later_triggers);
+    env.wait_count(switch_boundary - 1500);
+    env.write_reg(MODE, mode_value(1'b0, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    check_apply("after the plain switch");
+    env.wait_count(switch_boundary + 300);
+    check_apply("after the plain switch took effect");
+    env.read_reg(CH_EN_LO, value);
+    if (value !== fewer[31:0]) env.fail($sformatf("CH_EN_LO reads %0h", value));
+    wait_frame_received(last_frame);
+    allow_loss_before(free_boundary);
+    env.stream.poll();
+    env.board.link_events(first_epoch, env.model.epoch);
+
+    // QUEUE PLACES
+    // Each switch from the first boundary of the stall takes a place up to
+    // the 19th, and a trigger is kept only while fewer than 16 places are
+    // taken.
+    foreach (env.model.triggers[i]) begin
+      tw_trigger_event trigger_item = env.model.triggers[i];
+      int places;
+      bit expect_kept;
+      if (trigger_item.epoch != env.model.epoch || !trigger_item.triggered) continue;
+      if (trigger_item.cycle < frame_start(3) || trigger_item.cycle >= release_count) continue;
+      places = int'((trigger_item.cycle - frame_start(2)) / FRAME);
+      if (places > SWITCHES - 1) places = SWITCHES - 1;
+      places += kept;
+      expect_kept = places < TRIGGER_FIFO;
+      if (expect_kept) kept++;
+      if ((trigger_item.received != null) != expect_kept) begin
+        env.fail($sformatf(
+                 "%s %s with %0d places taken",
+                 trigger_item.describe(),
+                 expect_kept ? "dropped" : "kept",
+                 places
+                 ));
+      end
+    end
+
+    // NO SWITCH WHILE VALUES WAITED
+    foreach (env.stream.frames[i]) begin
+      tw_frame frame = env.stream.frames[i];
+      if (frame.epoch != env.stream.epoch) continue;
+      if (frame.is_event) begin
+        if (numbers_seen.exists(longint'(frame.number))) begin
+          env.fail($sformatf("event %0d sent twice", frame.number));
+        end
+        numbers_seen[longint'(frame.number)] = 1'b1;
+        continue;
+      end
+      if (frame.number >= held_boundary / FRAME && frame.number < switch_boundary / FRAME) begin
+        sent_before++;
+      end
+      if (frame.number >= held_boundary / FRAME && first_after < 0) first_after = int'(frame.number);
+    end
+    $display(
+        "RESULT queue_apply: %0d triggers kept in the stall, first frame from frame %0d is %0d, %0d events after the release",
+        kept, held_boundary / FRAME, first_after, events_after(release_count));
+    if (sent_before != 0) begin
+      env.fail($sformatf("%0d frames sent before the plain switch", sent_before));
+    end
+    if (first_after != switch_boundary / FRAME) begin
+      env.fail($sformatf(
+               "first frame from frame %0d is %0d, %0d due",
+               held_boundary / FRAME,
+               first_after,
+               switch_boundary / FRAME
+               ));
+    end
+    if (events_after(release_count) == 0) env.fail("no event after the release");
+    finish(1'b0);
+  endtask
+
+  function automatic int events_after(longint cycle);
+    int total = 0;
+    foreach (env.model.triggers[i]) begin
+      if (env.model.triggers[i].epoch == env.model.epoch && env.model.triggers[i].cycle >= cycle &&
+          env.model.triggers[i].received != null) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
   task automatic run_test(string name);
     case (name)
       "bringup": test_bringup();
@@ -1294,6 +1490,7 @@ module tb_tdc_trig #(
       "late_full": test_late_full();
       "cut_late": test_cut_late();
       "queue_full": test_queue_full();
+      "queue_apply": test_queue_apply();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
