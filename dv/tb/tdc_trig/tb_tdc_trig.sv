@@ -1288,7 +1288,10 @@ module tb_tdc_trig #(
   // in frame 23 asks for the mode in force, TRIGGERED, so its values need no
   // place and are active from frame 24 with no switch. After the release
   // the block must run triggered on the new channels and edges until the
-  // plain switch at frame 28.
+  // plain switch at frame 28. With +KEEP_WAITING the APPLY of frame 23 is
+  // left out, and the values of frame 22 must become active together at
+  // frame 25, the first boundary after the release. A plain switch then
+  // brings back TRIGGERED for frames 26 and 27.
   task automatic test_queue_apply();
     localparam int SWITCHES = 20;
     localparam int LATENCY = 1000;
@@ -1302,6 +1305,8 @@ module tb_tdc_trig #(
     longint free_boundary = back_boundary + FRAME;
     longint switch_boundary = free_boundary + 3 * FRAME;
     longint last_frame = switch_boundary / FRAME + 2;
+    bit keep_waiting = $test$plusargs("KEEP_WAITING");
+    longint first_due = keep_waiting ? free_boundary : switch_boundary;
     int triggers_in[int];
     int kept = 0;
     int sent_before = 0;
@@ -1372,15 +1377,25 @@ module tb_tdc_trig #(
     // Further APPLY back to the mode in force
     env.wait_count(held_boundary + FRAME + 300);
     check_apply("with the new values waiting");
-    env.wait_count(held_boundary + FRAME + 1000);
-    env.write_reg(MODE, mode_value(1'b1, 1, 1'b0));
-    env.write_reg(APPLY, 32'd1);
-    check_apply("after the APPLY back to TRIGGERED");
+    if (!keep_waiting) begin
+      env.wait_count(held_boundary + FRAME + 1000);
+      env.write_reg(MODE, mode_value(1'b1, 1, 1'b0));
+      env.write_reg(APPLY, 32'd1);
+      check_apply("after the APPLY back to TRIGGERED");
+    end
     env.wait_count(back_boundary + 300);
-    check_apply("from the boundary after the APPLY back to TRIGGERED");
+    check_apply("in the last frame of the stall");
+    env.wait_count(free_boundary + 300);
+    check_apply("after the first boundary with a free place");
 
     // Triggered readout after the release, then a plain switch
-    later_triggers = random_times(free_boundary + 1200, switch_boundary - 800, 600, 1500);
+    if (keep_waiting) begin
+      env.write_reg(MODE, mode_value(1'b1, 1, 1'b0));
+      env.write_reg(APPLY, 32'd1);
+      check_apply("after the switch back to TRIGGERED");
+    end
+    later_triggers = random_times(keep_waiting ? free_boundary + FRAME + 1200 : free_boundary + 1200,
+                                  switch_boundary - 800, 600, 1500);
     hits_in_windows(later_triggers, LATENCY, WINDOW, 2.0);
     start_triggers(later_triggers);
     env.wait_count(switch_boundary - 1500);
@@ -1432,7 +1447,7 @@ module tb_tdc_trig #(
         numbers_seen[longint'(frame.number)] = 1'b1;
         continue;
       end
-      if (frame.number >= held_boundary / FRAME && frame.number < switch_boundary / FRAME) begin
+      if (frame.number >= held_boundary / FRAME && frame.number < first_due / FRAME) begin
         sent_before++;
       end
       if (frame.number >= held_boundary / FRAME && first_after < 0) first_after = int'(frame.number);
@@ -1441,14 +1456,14 @@ module tb_tdc_trig #(
         "RESULT queue_apply: %0d triggers kept in the stall, first frame from frame %0d is %0d, %0d events after the release",
         kept, held_boundary / FRAME, first_after, events_after(release_count));
     if (sent_before != 0) begin
-      env.fail($sformatf("%0d frames sent before the plain switch", sent_before));
+      env.fail($sformatf("%0d frames sent before the switch was due", sent_before));
     end
-    if (first_after != switch_boundary / FRAME) begin
+    if (first_after != first_due / FRAME) begin
       env.fail($sformatf(
                "first frame from frame %0d is %0d, %0d due",
                held_boundary / FRAME,
                first_after,
-               switch_boundary / FRAME
+               first_due / FRAME
                ));
     end
     if (events_after(release_count) == 0) env.fail("no event after the release");
