@@ -63,8 +63,10 @@ read_sdc $sdc
 # CLOCK GATING
 # Every register bank that loads on an enable gets a library clock gate in
 # place of its hold multiplexer. Sets under four bits keep the multiplexer.
+# Registers behind a gate that the RTL places in their own module (the
+# channel FIFO) get none, so that they keep that single gate.
 if {$clock_gate ne ""} {
-  set_clock_gating -cells $clock_gate -min_bits 4
+  set_clock_gating -cells $clock_gate -min_bits 4 -not_behind_gates
 }
 
 # BUILD
