@@ -2,6 +2,7 @@
 module tw_chan_fifo (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
+    input  logic                                     i_test_mode,
     input  logic            [                   1:0] i_wr_valid,
     input  tw_pkg::fe_rec_t [                   1:0] i_wr_rec,
     output logic                                     o_head_valid,
@@ -47,6 +48,8 @@ module tw_chan_fifo (
   fe_rec_t next_stored;
   logic head_load;
   fe_rec_t head_nxt;
+  logic clock_enable;
+  logic fifo_clk;
 
   // ADMISSION
   // The pop arrives late from the arbiter, so every decision is prepared for
@@ -77,6 +80,20 @@ module tw_chan_fifo (
     o_drop_count = LOST_INC_W'(pop ? drop_if_popped : drop_if_held);
   end
 
+  // CLOCK GATE
+  // Every register of the FIFO changes only on a write or a pop, so one gate
+  // in front of the whole FIFO replaces an enable per entry. The pop is taken
+  // before its head_valid qualification to keep it early.
+  assign clock_enable = any_write || i_pop;
+
+  tw_clock_gate u_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (clock_enable),
+      .o_clk      (fifo_clk)
+  );
+
   // STORAGE WRITE
   // Only the slot at the write pointer can take record 1 without record 0,
   // so the data select does not wait for the pop.
@@ -90,7 +107,7 @@ module tw_chan_fifo (
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge fifo_clk) begin
     for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
       if (entry_load[slot]) begin
         entry_r[slot] <= entry_nxt[slot];
@@ -103,7 +120,7 @@ module tw_chan_fifo (
   assign rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
   assign occupancy_nxt = occupancy_r + OCC_W'(accept_count) - OCC_W'(pop);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge fifo_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
@@ -134,7 +151,7 @@ module tw_chan_fifo (
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge fifo_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
     end else begin
@@ -142,7 +159,7 @@ module tw_chan_fifo (
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge fifo_clk) begin
     if (head_load) begin
       head_r <= head_nxt;
     end
@@ -190,6 +207,10 @@ module tw_chan_fifo (
   a_drop_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_drop_count != '0 |-> occupancy_nxt == OCC_W'(FIFO_DEPTH));
+
+  a_gate_open_for_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (entry_load != '0) || head_load || (accept_count != '0) || pop |-> clock_enable);
 
   a_writes_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,7 +5,7 @@ module tw_channel #(
     input logic i_clk_front,  // the channel's own gated clock
     input logic i_clk_fifo,  // the group's gated clock
     input logic i_rst_n,
-    input logic i_test_mode,  // opens the odd-half gate
+    input logic i_test_mode,  // forces the channel's gates open
     input logic [tw_pkg::STAMP_W-1:0] i_count,
     input logic [NUM_TAPS-1:0] i_snapshot,
     input tw_pkg::fe_cfg_t i_cfg,
@@ -65,6 +65,7 @@ module tw_channel #(
   tw_chan_fifo u_fifo (
       .i_clk       (i_clk_fifo),
       .i_rst_n     (i_rst_n),
+      .i_test_mode (i_test_mode),
       .i_wr_valid  (rec_valid),
       .i_wr_rec    (rec),
       .o_head_valid(o_head_valid),

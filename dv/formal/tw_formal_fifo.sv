@@ -24,6 +24,7 @@ module tw_formal_fifo (
   tw_chan_fifo u_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_test_mode (1'b0),
       .i_wr_valid  (i_wr_valid),
       .i_wr_rec    (i_wr_rec),
       .o_head_valid(head_valid),
