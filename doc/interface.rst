@@ -726,10 +726,13 @@ configuration becomes active.
 Every channel and every group has its own clock gate. A channel's gate
 clocks its encoder and edge assembler. A group's gate clocks the group's
 channel FIFOs, the arbiter's grant and output register, the lookup, and the
-input stage and write pointer of the group buffer. The coarse timer, the
-registers, span completion, the time index, the buffer scans, the merger,
-the formatter and the table store keep the free clock, so a group whose
-gate is closed still passes every frame end on time.
+input stage, write pointer and RAM write port of the group buffer. Each
+channel FIFO has one more gate of its own behind the group's gate, open in
+the cycles with a write or a pop. The coarse timer, the registers, span
+completion, the time index, the buffer scans with the RAM read port, the
+merger, the formatter, the table store with its RAMs and the histogram RAM
+keep the free clock, so a group whose gate is closed still passes every
+frame end on time.
 
 Gating never changes the stream. With any PWR_CTRL setting the block sends
 the same words, and counts the same losses and encoder errors, as with every

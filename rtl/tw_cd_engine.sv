@@ -561,13 +561,14 @@ module tw_cd_engine
       .DEPTH(NUM_TAPS),
       .WIDTH(HIST_W)
   ) u_histogram (
-      .i_clk  (i_clk),
-      .i_we   (ram_we),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
+      .i_clk      (i_clk),
+      .i_clk_write(i_clk),
+      .i_we       (ram_we),
+      .i_waddr    (ram_waddr),
+      .i_wdata    (ram_wdata),
+      .i_re       (ram_re),
+      .i_raddr    (ram_raddr),
+      .o_rdata    (ram_rdata)
   );
 
   // STATUS

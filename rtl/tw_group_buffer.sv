@@ -608,19 +608,23 @@ module tw_group_buffer #(
   end
 
   // BUFFER RAM
+  // Every write comes from the write stage, so the write port runs on the
+  // group's clock. The scans read while the group is closed, so the read
+  // port keeps the free clock.
   tw_pkg::buf_hit_t read_data;
 
   tw_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH($bits(tw_pkg::buf_hit_t))
   ) u_ram (
-      .i_clk  (i_clk),
-      .i_we   (write_en),
-      .i_waddr(wr_ptr_r[ADDR_W-1:0]),
-      .i_wdata(write_data),
-      .i_re   (issue_read),
-      .i_raddr(scan_ptr_r[ADDR_W-1:0]),
-      .o_rdata(read_data)
+      .i_clk      (i_clk),
+      .i_clk_write(i_clk_write),
+      .i_we       (write_en),
+      .i_waddr    (wr_ptr_r[ADDR_W-1:0]),
+      .i_wdata    (write_data),
+      .i_re       (issue_read),
+      .i_raddr    (scan_ptr_r[ADDR_W-1:0]),
+      .o_rdata    (read_data)
   );
 
   // READ PIPELINE

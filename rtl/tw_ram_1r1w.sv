@@ -4,6 +4,7 @@ module tw_ram_1r1w #(
     parameter int WIDTH = 64
 ) (
     input  logic                     i_clk,
+    input  logic                     i_clk_write,  // i_clk or a gated copy of it
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
     input  logic [        WIDTH-1:0] i_wdata,
@@ -41,7 +42,8 @@ module tw_ram_1r1w #(
     // Each port of a macro is clocked only in the cycles it is selected, so
     // the read data stay in the macro's output register between reads. The
     // macros are not scanned and hold no reset, so test mode and reset leave
-    // the gates to the selects.
+    // the gates to the selects. The write gate takes the write clock, which
+    // may be a gated clock that is known to run in every write cycle.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic write_select;
       logic read_select;
@@ -52,7 +54,7 @@ module tw_ram_1r1w #(
       assign read_select  = i_re && (rrow == ROW_W'(row));
 
       tw_clock_gate u_write_gate (
-          .i_clk      (i_clk),
+          .i_clk      (i_clk_write),
           .i_rst_n    (1'b1),
           .i_test_mode(1'b0),
           .i_enable   (write_select),
@@ -105,7 +107,7 @@ module tw_ram_1r1w #(
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge i_clk_write) begin
       if (i_we) begin
         mem[i_waddr] <= i_wdata;
       end

@@ -40,13 +40,14 @@ module tb_ram;
       .DEPTH(DEPTH),
       .WIDTH(WIDTH_1R1W)
   ) u_two (
-      .i_clk  (clk),
-      .i_we   (two_we),
-      .i_waddr(two_waddr),
-      .i_wdata(two_wdata),
-      .i_re   (two_re),
-      .i_raddr(two_raddr),
-      .o_rdata(two_rdata)
+      .i_clk      (clk),
+      .i_clk_write(clk),
+      .i_we       (two_we),
+      .i_waddr    (two_waddr),
+      .i_wdata    (two_wdata),
+      .i_re       (two_re),
+      .i_raddr    (two_raddr),
+      .o_rdata    (two_rdata)
   );
 
   // MODELS
