@@ -199,9 +199,35 @@ module tw_group_buffer #(
     end
   end
 
+  // The write pointer would drive all entries, so each quarter of the index
+  // loads from a copy of its own. A copy takes the pointer a cycle before
+  // the load, from the count of that cycle and the write about to happen.
+  localparam int INDEX_COPIES = (INDEX_SLOTS >= 32) ? 4 : 1;
+  localparam int COPY_SHIFT = INDEX_W - $clog2(INDEX_COPIES);
+  localparam int COPY_W = (INDEX_COPIES > 1) ? $clog2(INDEX_COPIES) : 1;
+
+  ptr_t              index_copy_r                                [INDEX_COPIES];
+  logic              copy_load;
+  logic [COPY_W-1:0] copy_wsel;  // copy of the next slot
+  logic [COPY_W-1:0] copy_rsel;  // copy of the slot being loaded
+
+  assign copy_load = i_count[STEP_W-1:0] == '0;
+  assign copy_wsel = COPY_W'(i_count[STEP_W+:INDEX_W] >> COPY_SHIFT);
+  assign copy_rsel = COPY_W'(index_waddr >> COPY_SHIFT);
+
   always_ff @(posedge i_clk) begin
-    if (index_load) begin
-      index_r[index_waddr] <= wr_ptr_r;
+    if (!i_rst_n) begin
+      index_copy_r <= '{default: '0};
+    end else if (copy_load) begin
+      index_copy_r[copy_wsel] <= wr_ptr_r + ptr_t'(write_en);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < INDEX_SLOTS; slot++) begin
+      if (index_load && (index_waddr == INDEX_W'(slot))) begin
+        index_r[slot] <= index_copy_r[slot>>COPY_SHIFT];
+      end
     end
   end
 
@@ -729,6 +755,10 @@ module tw_group_buffer #(
   a_no_write_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !full)
   else $error("hit arrived with the buffer full");
+
+  a_index_copy_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      index_load |-> index_copy_r[copy_rsel] == wr_ptr_r);
 
   a_used_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= ptr_t'(DEPTH));
