@@ -85,6 +85,10 @@ Every port is synchronous to ``i_clk`` except ``i_trigger``.
      - in
      - 1
      - asynchronous trigger pulse, at least two clock periods wide
+   * - ``o_coinc``
+     - out
+     - 1
+     - registered, high for two cycles for each internal trigger
    * - ``o_axis_tdata``
      - out
      - 64
@@ -409,10 +413,12 @@ A rising edge of ``i_trigger`` is synchronized and stamped with its cycle
 t, the cycle that ends with the first rising edge of ``i_clk`` at which the
 pin is high. An edge that arrives within the setup time of that clock edge
 may be stamped t + 1. The pin must stay high for at least two cycles and
-low for at least two cycles between triggers. Every rising edge takes the
-next 40-bit event number (the count of rising edges since reset, from 0, in
+low for at least two cycles between triggers. Every trigger taken takes the
+next 40-bit event number (the count of triggers taken since reset, from 0, in
 either readout mode), so TRIG_COUNT holds the low 32 bits of the next
-trigger's number, and a dropped trigger shows as a gap.
+trigger's number, and a dropped trigger shows as a gap. With COINC_CTRL at
+its reset value every rising edge of the pin is taken. Internal triggers
+and the choice of source are described in section Coincidence trigger.
 
 A trigger makes an event only when the readout mode in force in its cycle
 t is TRIGGERED. A trigger in triggerless mode uses up its number and is
@@ -542,6 +548,146 @@ in every matching event, or is counted lost. A lost hit is counted in the
 first trailer formed after the loss reaches the output stage, normally a
 few cycles after the loss. In triggered mode, a hit that no window matches
 is discarded and not counted.
+
+Coincidence trigger
+-------------------
+
+Besides the trigger pin, the block can make its own triggers from pairs of
+channels whose leading edges fall close together in time, as double-ended
+bars and start-stop pairs need. We call such a trigger internal. An
+internal trigger is handled like a pin trigger in every respect (event
+number, TRIG_COUNT, window, cuts, the trigger FIFO and its drops, the close
+deadline and the order of events), and ``o_coinc`` shows it to the board.
+
+Pairs and coincidences
+~~~~~~~~~~~~~~~~~~~~~~
+
+A leading edge is every rising edge that the edge rules report as new, in
+every edge mode: the edge of a LEAD hit, and in TOT mode the rising edge of
+a pulse when it is found, not when its hit completes. Edges with ENC_ERR
+count, and so do edges whose hit is later lost (full FIFO, a third edge, age,
+full buffer, late close). The cycle of a leading edge is its reported cycle e,
+after any late correction. Several leading edges of one channel in one cycle
+count as one.
+
+Pair i (COINC_PAIR[i], i = 0 to 31) is valid when its enable bit is set, its
+channels A and B differ, and both are below NUM_CHANNELS. A channel that is
+disabled reports no edges, so a pair with a disabled channel never fires
+either. A valid pair fires in cycle e when one of its channels has a leading
+edge in cycle e and the other has one in a cycle of [e - W, e], W being
+COINC_CTRL.window (0 to 7). The order of A and B does not matter.
+
+A coincidence is a cycle e in which at least one pair fires. Several pairs
+firing in one cycle make one coincidence, and a pair fires at most once per
+cycle. The stamp of a coincidence is
+
+    t = e + D_COINC, with D_COINC = 12,
+
+where e is the cycle of its later edge. Some examples with W = 2: edges of A
+in cycle 100 and B in cycle 102 give one coincidence with t = 114; A and B
+both in cycle 100 give one with t = 112; A in 100, B in 102 and A again in
+104 give two, with t = 114 and t = 116; A in 100 and B in 103 give none.
+
+Which configuration decides
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+COINC_CTRL and COINC_PAIR are B registers, so they change only at frame
+boundaries. Two rules place every edge and every coincidence on one side of
+a boundary:
+
+- An edge takes part only when the COINC_CTRL.source in force in cycle
+  s + 9 includes COINCIDENCE, where s is the edge's cycle before a late
+  correction moves it (s = e, or s = e + 1 for a late-corrected edge). An
+  edge that does not take part never fires a pair, also after the source
+  has changed back.
+- A coincidence with stamp t is found with the source, window, holdoff and
+  COINC_PAIR values in force in cycle t, and only when that source includes
+  COINCIDENCE.
+
+When the source leaves COINCIDENCE at boundary B, edges that took part before
+B make no coincidence with t at or after B, and they are gone from the unit
+nine cycles after their own cycle. When the source returns at a later
+boundary, only edges from the new period take part, because boundaries are
+4,096 cycles apart. A change of window or pairs at B acts on the
+coincidences with t at or after B, and edges on both sides of B pair with
+each other.
+
+Internal triggers and hold-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every coincidence is counted in COINC_COUNT. A coincidence makes an internal
+trigger with stamp t unless it falls in the hold-off of an earlier internal
+trigger: with t0 the stamp of the last internal trigger and H the
+COINC_CTRL.holdoff in force in cycle t0, a coincidence with
+t0 < t < t0 + H makes no trigger. Coincidences in the hold-off do not extend
+it. The stamps of two internal triggers therefore differ by at least H, and
+H is never below 4.
+
+``o_coinc`` is high in cycles t + 3 and t + 4 for every internal trigger with
+stamp t, and low in every other cycle and while ``i_rst_n`` is low. It pulses
+in either readout mode, also for an internal trigger that is dropped at the
+full trigger FIFO. Between two pulses it is low for at least two cycles.
+
+Sources and the trigger pin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+COINC_CTRL.source selects the triggers the block takes. The source in force
+in a trigger's cycle t decides, for the pin as for internal triggers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Source
+     - Triggers taken
+   * - EXTERNAL (0, reset)
+     - pin edges only, as in release 1.0; no coincidence is found
+   * - COINCIDENCE (1)
+     - internal triggers only; a pin edge is ignored, takes no number and
+       is not counted
+   * - EITHER (2)
+     - pin edges and internal triggers
+
+Every trigger taken gets the next event number and is counted in
+TRIG_COUNT, in either readout mode. A pin edge and an internal trigger with
+the same stamp t make one trigger with one number, counted once. It counts
+as an internal trigger, so ``o_coinc`` pulses and the hold-off starts. A pin
+edge and an internal trigger with different stamps make two triggers, in
+the order of their stamps with consecutive numbers, also when the stamps
+are adjacent. Stamps of the triggers taken always rise. The trigger FIFO
+takes one trigger a cycle, and a trigger pushed in either of the two cycles
+before a push counts against its 16 places.
+
+The edge detection of the pin and the numbering of triggers never stop, also
+while triggered readout is idle in triggerless mode, so an internal trigger
+in triggerless mode takes its number, and a pin edge in the same or a nearby
+cycle is detected and numbered as well.
+
+Counters
+~~~~~~~~
+
+COINC_COUNT counts coincidences, at most one per cycle, whether they made a
+trigger or fell in the hold-off. A coincidence or a trigger with stamp t is
+seen in COINC_COUNT and TRIG_COUNT by a read whose first access cycle is
+t + 4 or later.
+
+Power of the coincidence trigger
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each group registers, per channel and cycle, a flag for a leading edge of
+the snapshot's own cycle and one for a late-corrected leading edge of the
+cycle before. These flag registers load only while the source in force
+includes COINCIDENCE (and once more to clear when it stops). The unit keeps
+a nine-cycle history of every channel, which loads only while it holds a
+flag. The unit has its own clock gate, open in every cycle in which a flag,
+a history, a decision stage, the hold-off count or ``o_coinc`` is not zero,
+and forced open by reset and ``i_test_mode``. Gating never changes what the
+unit does. With the source at EXTERNAL and the unit empty, none of these
+registers loads.
+
+Reset clears the histories, the decision stages, the hold-off and
+``o_coinc``, so an edge seen before a reset never takes part after it. After
+reset the source is EXTERNAL.
 
 Calibration
 -----------
@@ -877,6 +1023,11 @@ nothing.
      - PWR_CTRL
      - RW, B
      - 0 idle_gate (reset 0), 23:8 idle_cycles (reset 64)
+   * - 0x044
+     - COINC_CTRL
+     - RW, B
+     - 1:0 source (0 EXTERNAL, 1 COINCIDENCE, 2 EITHER), 6:4 window in
+       cycles, 27:16 holdoff in cycles stored clamped to [4, 4095], reset 4
    * - 0x050
      - FRAME_LO
      - RO
@@ -905,7 +1056,7 @@ nothing.
    * - 0x068
      - TRIG_COUNT
      - RO
-     - triggers received, bits 31:0
+     - triggers taken, bits 31:0
    * - 0x06C
      - TRIG_LOST
      - RO, C
@@ -918,18 +1069,29 @@ nothing.
      - IRQ_ENABLE
      - RW
      - same bits as IRQ_STATUS, reset 0
+   * - 0x078
+     - COINC_COUNT
+     - RO, C
+     - coincidences found
    * - 0x100 + 4 c
      - STAT_LOST[c]
      - RO, C
      - lost hits of channel c
+   * - 0x200 + 4 i
+     - COINC_PAIR[i]
+     - RW, B
+     - pair i = 0 to 31: 5:0 channel A, 13:8 channel B, 31 enable
 
 Access codes: A, a shadow that APPLY makes active; B, active at the next
 frame boundary after the write; C, a 32-bit saturating counter that any
 write clears (the write does not raise PSLVERR). Reset values are 0 unless
 given. Read-write registers read back the written value, not the active
-one. The reserved value 3 of MODE.edges and CAL_CTRL.mode is stored as 0.
-CH_EN bits of channels the build does not have read as 0. TRIG_COUNT counts
-rising edges of ``i_trigger`` in either readout mode. GATED_LO and GATED_HI
+one. The reserved value 3 of MODE.edges, CAL_CTRL.mode and COINC_CTRL.source
+is stored as 0. CH_EN bits of channels the build does not have read as 0.
+The channel fields of COINC_PAIR read back as written, also for channels the
+build does not have, and all 32 pairs exist in every build. TRIG_COUNT
+counts the triggers taken in either readout mode, which with COINC_CTRL at
+its reset value are the rising edges of ``i_trigger``. GATED_LO and GATED_HI
 follow the rules of section Power.
 
 An event in cycle c is seen by a read whose first access cycle is c + 2 or
@@ -986,6 +1148,35 @@ Where requests meet
      - the mode in force in the trigger's cycle t decides
    * - Windows of several triggers holding one hit
      - the hit is sent once in every event whose window holds it
+   * - Pin edge and internal trigger with the same stamp t
+     - one trigger, one number, counted once in TRIG_COUNT; it is internal,
+       so ``o_coinc`` pulses and the hold-off starts
+   * - Pin edge and internal trigger with different stamps, adjacent or
+       a few cycles apart
+     - two triggers in stamp order with consecutive numbers, each with its
+       own event in triggered mode
+   * - Pin edge while the source in force at its t is COINCIDENCE
+     - ignored, no number, not counted
+   * - Several pairs firing in one cycle
+     - one coincidence, counted once
+   * - Coincidence in the hold-off of an internal trigger
+     - counted in COINC_COUNT, no trigger, no ``o_coinc`` pulse, the
+       hold-off is not extended
+   * - Internal trigger when the trigger FIFO is full
+     - dropped and counted in TRIG_LOST, its number is used up, ``o_coinc``
+       pulses and the hold-off starts
+   * - Internal trigger in triggerless mode, also while triggered readout
+       is idle
+     - takes its number and is counted, ``o_coinc`` pulses, no event; a pin
+       edge in the same or a nearby cycle is numbered as well
+   * - Change of COINC_CTRL or COINC_PAIR at a boundary B with edges in
+       flight
+     - an edge takes part by the source in force in cycle s + 9; a
+       coincidence uses the values in force in its cycle t (section
+       Coincidence trigger)
+   * - Source leaves COINCIDENCE with edges in the histories, and returns
+     - no coincidence with t at or after the change; edges from before it
+       never pair with edges after the return
 
 Limits
 ------
@@ -1019,6 +1210,10 @@ Limits
        queued ahead) below about 420 hits
    * - triggers waiting for their event
      - 16
+   * - coincidence pairs, window
+     - 32 pairs, 0 to 7 cycles
+   * - internal trigger spacing
+     - COINC_CTRL.holdoff, 4 to 4,095 cycles
    * - event close
      - TRIG_WIN + 1,032 cycles after the latest of t, the window end and
        the previous close
