@@ -7,7 +7,8 @@ through it and reported the faults they could show. A second review of the
 plan later added R14 to R18, and changes made during the RTL work
 added R19 to R22. The redesign of the time index, the triggered budget and
 the power structure had its own review, which added C1 to C4, and the faults
-found while building it are R23 to R30. Each row gives the failing case, its severity,
+found while building it are R23 to R30. The coincidence trigger had its own
+review, which added K1 and K2. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
 ``+TEST`` case.
@@ -370,3 +371,37 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - The layout obstructs M4 over each register file before detailed
        routing and keeps a 10 um halo around the macros.
      - make pnr (no router violation, setup and hold met at both corners)
+   * - K1
+     - The source is switched from COINCIDENCE to EXTERNAL at a boundary
+       while a channel's flag sits in its history. A clock gate that closes
+       at once freezes the bit, and when the source returns a frame later a
+       flag of the pair's other channel meets it and makes a trigger, an
+       ``o_coinc`` pulse and an event for a coincidence that never
+       happened. With the gate forced open the bit would have shifted out,
+       so gating would change the stream. Waiting for empty histories
+       instead keeps the gate open for ever at EXTERNAL.
+     - High
+     - The groups' flag registers load, and so the histories take flags,
+       only while the source in force includes COINCIDENCE, so histories
+       drain within nine cycles. The unit's gate closes only when every
+       flag, history, decision stage, the hold-off count and ``o_coinc``
+       are zero, and no coincidence with a stamp after the switch is found.
+     - coinc proof (a closed gate holds only registers that would load
+       their own value); tdc_coinc source_switch_gated and
+       source_switch_test_mode (the same stream with every gate forced
+       open)
+   * - K2
+     - Triggerless readout, source COINCIDENCE or EITHER, trigger queue
+       empty. A trigger unit that holds its registers would miss an
+       internal trigger, which then takes no number while ``o_coinc``
+       pulses, and waking it with the edge-detector reload would swallow a
+       pin edge in that cycle.
+     - High
+     - The internal trigger enters beside the pin's edge detector, whose
+       synchronizer, edge detector, numbering and stamp stages run on the
+       free clock in every mode. The trigger unit's idle state holds only
+       its queue and read ports, and nothing reloads on waking.
+     - tdc_coinc asleep_pin (a pin edge in the same and the next cycle as
+       an internal trigger with the unit idle, every trigger numbered) and
+       triggerless (consecutive numbers in TRIG_COUNT); the trigger unit's
+       assertion that an edge is numbered while idle

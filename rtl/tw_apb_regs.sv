@@ -21,10 +21,12 @@ module tw_apb_regs #(
     input  logic                                                   i_frame_last,
     input  logic         [tw_pkg::FRAME_W-1:0]                     i_frame_number,
     output tw_pkg::cfg_t                                           o_cfg,
+    output tw_pkg::coinc_cfg_t                                     o_coinc_cfg,
     input  logic         [   NUM_CHANNELS-1:0][tw_pkg::LOST_W-1:0] i_lost_inc,
     input  logic         [   NUM_CHANNELS-1:0]                     i_enc_err,
     input  logic                                                   i_trig_seen,
     input  logic                                                   i_trig_lost,
+    input  logic                                                   i_coinc_found,
     input  logic         [                5:0]                     i_cal_channel,
     input  logic         [                1:0]                     i_cal_state,
     input  logic                                                   i_cal_abandon,
@@ -44,6 +46,7 @@ module tw_apb_regs #(
   localparam int LOST_INDEX_W = $clog2(LOST_SLOTS);
   localparam int POPCOUNT_W = $clog2(NUM_CHANNELS + 1);
   localparam int WORD_LSB = 2;
+  localparam int PAIR_INDEX_W = $clog2(NUM_PAIRS);
 
   typedef logic [COUNTER_W-1:0] counter_t;
 
@@ -122,12 +125,18 @@ module tw_apb_regs #(
     SEL_TRIG_LOST,
     SEL_IRQ_STATUS,
     SEL_IRQ_ENABLE,
-    SEL_STAT_LOST
+    SEL_STAT_LOST,
+    SEL_COINC_CTRL,
+    SEL_COINC_COUNT,
+    SEL_COINC_PAIR
   } reg_sel_e;
 
   function automatic reg_sel_e decode(input logic [ADDR_W-1:0] address);
     if (address >= ADDR_STAT_LOST && address < ADDR_STAT_LOST + ADDR_W'(4 * LOST_SLOTS)) begin
       return SEL_STAT_LOST;
+    end
+    if (address >= ADDR_COINC_PAIR && address < ADDR_COINC_PAIR + ADDR_W'(4 * NUM_PAIRS)) begin
+      return SEL_COINC_PAIR;
     end
     case (address)
       ADDR_ID: return SEL_ID;
@@ -153,6 +162,8 @@ module tw_apb_regs #(
       ADDR_TRIG_LOST: return SEL_TRIG_LOST;
       ADDR_IRQ_STATUS: return SEL_IRQ_STATUS;
       ADDR_IRQ_ENABLE: return SEL_IRQ_ENABLE;
+      ADDR_COINC_CTRL: return SEL_COINC_CTRL;
+      ADDR_COINC_COUNT: return SEL_COINC_COUNT;
       default: return SEL_NONE;
     endcase
   endfunction
@@ -343,6 +354,92 @@ module tw_apb_regs #(
     end
   end
 
+  // COINCIDENCE CONFIGURATION
+  // The pairs share the word index with STAT_LOST. The active copy loads
+  // only at a boundary after a write, so a steady configuration costs no
+  // load.
+  coinc_cfg_t coinc_written_r;
+  coinc_cfg_t coinc_written_nxt;
+  coinc_cfg_t coinc_active_r;
+  logic coinc_pending_r;
+  logic coinc_load;
+  logic [DATA_W-1:0] coinc_ctrl_word;
+  logic [DATA_W-1:0] coinc_pair_word;
+  logic [PAIR_INDEX_W-1:0] pair_index;
+
+  localparam coinc_cfg_t COINC_RESET = '{
+      source: SOURCE_EXTERNAL,
+      window: '0,
+      holdoff: HOLDOFF_RESET,
+      pair: '0
+  };
+
+  assign pair_index = lost_index_r[PAIR_INDEX_W-1:0];
+
+  always_comb begin
+    coinc_ctrl_word = '0;
+    coinc_ctrl_word[COINC_SOURCE_LSB+:2] = coinc_written_r.source;
+    coinc_ctrl_word[COINC_WINDOW_LSB+:WINDOW_W] = coinc_written_r.window;
+    coinc_ctrl_word[COINC_HOLDOFF_LSB+:HOLDOFF_W] = coinc_written_r.holdoff;
+    coinc_pair_word = '0;
+    coinc_pair_word[PAIR_A_LSB+:CHAN_W] = coinc_written_r.pair[pair_index].channel_a;
+    coinc_pair_word[PAIR_B_LSB+:CHAN_W] = coinc_written_r.pair[pair_index].channel_b;
+    coinc_pair_word[PAIR_ENABLE_BIT] = coinc_written_r.pair[pair_index].enable;
+  end
+
+  // The reserved source (3) is stored as EXTERNAL.
+  always_comb begin
+    logic [DATA_W-1:0] word;
+    logic [HOLDOFF_W-1:0] holdoff;
+    coinc_written_nxt = coinc_written_r;
+    word = '0;
+    holdoff = '0;
+    if (sel_r == SEL_COINC_CTRL) begin
+      word = merge(coinc_ctrl_word, i_pwdata, i_pstrb);
+      coinc_written_nxt.source = (word[COINC_SOURCE_LSB+:2] == 2'd3) ? SOURCE_EXTERNAL
+          : source_e'(word[COINC_SOURCE_LSB+:2]);
+      coinc_written_nxt.window = word[COINC_WINDOW_LSB+:WINDOW_W];
+      holdoff = word[COINC_HOLDOFF_LSB+:HOLDOFF_W];
+      coinc_written_nxt.holdoff = (holdoff < HOLDOFF_W'(HOLDOFF_MIN)) ? HOLDOFF_W'(HOLDOFF_MIN)
+          : holdoff;
+    end else if (sel_r == SEL_COINC_PAIR) begin
+      word = merge(coinc_pair_word, i_pwdata, i_pstrb);
+      coinc_written_nxt.pair[pair_index].channel_a = word[PAIR_A_LSB+:CHAN_W];
+      coinc_written_nxt.pair[pair_index].channel_b = word[PAIR_B_LSB+:CHAN_W];
+      coinc_written_nxt.pair[pair_index].enable = word[PAIR_ENABLE_BIT];
+    end
+  end
+
+  assign coinc_load = (write_sel inside {SEL_COINC_CTRL, SEL_COINC_PAIR});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coinc_written_r <= COINC_RESET;
+    end else if (coinc_load) begin
+      coinc_written_r <= coinc_written_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coinc_pending_r <= 1'b0;
+    end else if (coinc_load) begin
+      coinc_pending_r <= 1'b1;
+    end else if (i_frame_last && coinc_pending_r) begin
+      coinc_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coinc_active_r <= COINC_RESET;
+    end else if (i_frame_last && coinc_pending_r) begin
+      coinc_active_r <= coinc_written_r;
+    end
+  end
+
+  assign o_coinc_cfg = coinc_active_r;
+
   // APPLY AND FRAME BOUNDARY
   // A write in the i_frame_last cycle lands at the boundary edge itself, so
   // the active copy still takes the old value there and the new one a frame
@@ -493,6 +590,7 @@ module tw_apb_regs #(
   counter_t enc_err_count_r;
   counter_t trig_count_r;
   counter_t trig_lost_count_r;
+  counter_t coinc_count_r;
   logic [ABANDON_W-1:0] abandon_count_r;
 
   always_ff @(posedge i_clk) begin
@@ -520,6 +618,17 @@ module tw_apb_regs #(
       trig_lost_count_r <= '0;
     end else if (trig_lost_r) begin
       trig_lost_count_r <= saturating_add(trig_lost_count_r, STEP_W'(1));
+    end
+  end
+
+  // The coincidence flag arrives registered from its unit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coinc_count_r <= '0;
+    end else if ((write_sel == SEL_COINC_COUNT)) begin
+      coinc_count_r <= '0;
+    end else if (i_coinc_found) begin
+      coinc_count_r <= saturating_add(coinc_count_r, STEP_W'(1));
     end
   end
 
@@ -629,6 +738,9 @@ module tw_apb_regs #(
       SEL_TRIG_LOST: read_word = trig_lost_count_r;
       SEL_IRQ_STATUS: read_word = 32'(irq_status_r);
       SEL_IRQ_ENABLE: read_word = 32'(irq_enable_r);
+      SEL_COINC_CTRL: read_word = coinc_ctrl_word;
+      SEL_COINC_COUNT: read_word = coinc_count_r;
+      SEL_COINC_PAIR: read_word = coinc_pair_word;
       SEL_STAT_LOST: begin
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
           if (lost_index_r == LOST_INDEX_W'(ch)) begin
@@ -705,6 +817,14 @@ module tw_apb_regs #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     written_r.hits_log2 >= HITS_LOG2_W'(HITS_LOG2_MIN)
     && written_r.hits_log2 <= HITS_LOG2_W'(HITS_LOG2_MAX));
+
+  a_holdoff_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    coinc_written_r.holdoff >= HOLDOFF_W'(HOLDOFF_MIN) && coinc_active_r.holdoff >= HOLDOFF_W'(HOLDOFF_MIN));
+
+  a_source_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    coinc_written_r.source != source_e'(2'd3) && coinc_active_r.source != source_e'(2'd3));
 
   a_channels_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cfg.ch_en & ~CHANNEL_MASK) == '0);

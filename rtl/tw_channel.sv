@@ -16,7 +16,8 @@ module tw_channel #(
     output logic o_tot_open,
     output logic [tw_pkg::STAMP_W-1:0] o_tot_stamp,
     output logic o_enc_err,
-    output logic o_front_busy
+    output logic o_front_busy,
+    output tw_pkg::lead_flags_t o_lead
 );
 
   import tw_pkg::*;
@@ -56,7 +57,8 @@ module tw_channel #(
       .o_tot_open (o_tot_open),
       .o_tot_stamp(o_tot_stamp),
       .o_enc_err  (o_enc_err),
-      .o_rec_drop (rec_drop)
+      .o_rec_drop (rec_drop),
+      .o_lead     (o_lead)
   );
 
   // DERANDOMIZER

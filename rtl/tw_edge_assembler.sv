@@ -13,7 +13,8 @@ module tw_edge_assembler #(
     output logic                                   o_tot_open,
     output logic             [tw_pkg::STAMP_W-1:0] o_tot_stamp,
     output logic                                   o_enc_err,
-    output logic                                   o_rec_drop
+    output logic                                   o_rec_drop,
+    output tw_pkg::lead_flags_t                    o_lead
 );
 
   import tw_pkg::*;
@@ -365,6 +366,19 @@ module tw_edge_assembler #(
   always_ff @(posedge i_clk) begin
     if (snap_valid_a) begin
       edge_b <= edge_nxt;
+    end
+  end
+
+  // Leading edges for the coincidence trigger
+  // They are taken from the classified edges, so a pulse's rising edge is
+  // flagged in TOT mode as soon as it is found.
+  always_comb begin
+    o_lead = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (edge_valid_b[i] && edge_b[i].rise) begin
+        o_lead.late |= edge_b[i].late;
+        o_lead.now  |= !edge_b[i].late;
+      end
     end
   end
 
@@ -755,6 +769,15 @@ module tw_edge_assembler #(
   endproperty
   a_open_pulse_age_bounded :
   assert property (p_open_pulse_age_bounded);
+
+  property p_lead_cycle(int slot);
+    @(posedge i_clk) disable iff (!i_rst_n) edge_valid_b[slot] && edge_b[slot].rise |->
+        (edge_b[slot].stamp == i_count - STAMP_W'(COINC_FLAG_LATENCY) - STAMP_W'(edge_b[slot].late));
+  endproperty
+  a_lead_cycle_0 :
+  assert property (p_lead_cycle(0));
+  a_lead_cycle_1 :
+  assert property (p_lead_cycle(1));
 
   property p_open_pulse_not_dropped;
     @(posedge i_clk) disable iff (!i_rst_n) open_r |-> !drop_fall_r;

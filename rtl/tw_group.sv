@@ -42,7 +42,10 @@ module tw_group #(
     output logic                                                            o_snoop_valid,
     output logic              [     tw_pkg::CHAN_W-1:0]                     o_snoop_channel,
     output logic              [     tw_pkg::CODE_W-1:0]                     o_snoop_code,
-    output tw_pkg::res_e                                                    o_snoop_res
+    output tw_pkg::res_e                                                    o_snoop_res,
+    // coincidence trigger
+    input  logic                                                            i_coinc_on,
+    output tw_pkg::lead_flags_t [           CHANNELS-1:0]                     o_lead
 );
 
   import tw_pkg::*;
@@ -56,6 +59,7 @@ module tw_group #(
   logic [CHANNELS-1:0][LOST_INC_W-1:0] drop_count;
   logic [CHANNELS-1:0] tot_open;
   logic [CHANNELS-1:0][STAMP_W-1:0] tot_stamp;
+  lead_flags_t [CHANNELS-1:0] lead;
 
   logic arb_valid;
   arb_rec_t arb_rec;
@@ -125,13 +129,29 @@ module tw_group #(
         .o_tot_open  (tot_open[channel]),
         .o_tot_stamp (tot_stamp[channel]),
         .o_enc_err   (o_enc_err[channel]),
-        .o_front_busy(front_busy[channel])
+        .o_front_busy(front_busy[channel]),
+        .o_lead      (lead[channel])
     );
 
     assign discard_lost[channel] = discard && (arb_rec.channel == CHAN_W'(FIRST_CHANNEL + channel));
     assign o_lost_inc[channel] = LOST_W'(drop_count[channel]) + LOST_W'(age_drop[channel])
         + LOST_W'(discard_lost[channel]);
   end
+
+  // LEADING-EDGE FLAGS
+  // The flags load only while the source takes coincidences, and once more
+  // to clear, so they draw no power at EXTERNAL.
+  lead_flags_t [CHANNELS-1:0] lead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_r <= '0;
+    end else if ((i_coinc_on && (lead != '0)) || (lead_r != '0)) begin
+      lead_r <= i_coinc_on ? lead : '0;
+    end
+  end
+
+  assign o_lead = lead_r;
 
   // ARBITER
   tw_group_arbiter #(
@@ -259,6 +279,10 @@ module tw_group #(
   );
 
   // ASSERTIONS
+  a_lead_only_when_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lead_r != '0) |-> $past(i_coinc_on));
+  a_lead_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lead_r != '0) |-> $past(lead != '0));
   a_discard_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !lookup_ready);
   a_no_grant_and_drop :

@@ -336,4 +336,38 @@ package tw_pkg;
     return word;
   endfunction
 
+  // COINCIDENCE TRIGGER
+  localparam int NUM_PAIRS = 32;
+  localparam int WINDOW_W = 3;  // COINC_CTRL.window, cycles
+  localparam int HOLDOFF_W = 12;
+  localparam int HOLDOFF_MIN = 4;
+  localparam int COINC_HISTORY = 9;  // cycles kept per channel, the newest one still open
+  localparam int COINC_FLAG_LATENCY = 9;  // snapshot cycle to the group's flag load
+  localparam int D_COINC = 12;  // later edge's cycle to the stamp of its coincidence
+
+  typedef enum logic [1:0] {
+    SOURCE_EXTERNAL    = 2'd0,
+    SOURCE_COINCIDENCE = 2'd1,
+    SOURCE_EITHER      = 2'd2
+  } source_e;
+
+  typedef struct packed {
+    logic enable;
+    logic [CHAN_W-1:0] channel_a;
+    logic [CHAN_W-1:0] channel_b;
+  } coinc_pair_t;
+
+  typedef struct packed {
+    source_e source;
+    logic [WINDOW_W-1:0] window;
+    logic [HOLDOFF_W-1:0] holdoff;
+    coinc_pair_t [NUM_PAIRS-1:0] pair;
+  } coinc_cfg_t;
+
+  // Leading-edge flags of one channel and cycle
+  typedef struct packed {
+    logic late;  // late-corrected edge of the cycle before
+    logic now;  // edge of the snapshot's own cycle
+  } lead_flags_t;
+
 endpackage

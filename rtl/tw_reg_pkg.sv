@@ -21,6 +21,7 @@ package tw_reg_pkg;
   localparam logic [ADDR_W-1:0] ADDR_CAL_CTRL = 12'h038;
   localparam logic [ADDR_W-1:0] ADDR_CAL_TIMEOUT = 12'h03C;
   localparam logic [ADDR_W-1:0] ADDR_PWR_CTRL = 12'h040;
+  localparam logic [ADDR_W-1:0] ADDR_COINC_CTRL = 12'h044;
   localparam logic [ADDR_W-1:0] ADDR_FRAME_LO = 12'h050;
   localparam logic [ADDR_W-1:0] ADDR_FRAME_HI = 12'h054;
   localparam logic [ADDR_W-1:0] ADDR_CAL_STAT = 12'h058;
@@ -31,7 +32,9 @@ package tw_reg_pkg;
   localparam logic [ADDR_W-1:0] ADDR_TRIG_LOST = 12'h06C;
   localparam logic [ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h070;
   localparam logic [ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h074;
+  localparam logic [ADDR_W-1:0] ADDR_COINC_COUNT = 12'h078;
   localparam logic [ADDR_W-1:0] ADDR_STAT_LOST = 12'h100;  // 64 words, one a channel
+  localparam logic [ADDR_W-1:0] ADDR_COINC_PAIR = 12'h200;  // 32 words, one a pair
 
   // FIELDS
   localparam int PARAMS_CHANNELS_LSB = 0;  // 8 bits
@@ -47,6 +50,14 @@ package tw_reg_pkg;
 
   localparam int PWR_IDLE_GATE_BIT = 0;
   localparam int PWR_IDLE_CYCLES_LSB = 8;  // 16 bits
+
+  localparam int COINC_SOURCE_LSB = 0;  // 2 bits
+  localparam int COINC_WINDOW_LSB = 4;  // 3 bits
+  localparam int COINC_HOLDOFF_LSB = 16;  // 12 bits
+
+  localparam int PAIR_A_LSB = 0;  // 6 bits
+  localparam int PAIR_B_LSB = 8;  // 6 bits
+  localparam int PAIR_ENABLE_BIT = 31;
 
   localparam int CAL_STAT_CHANNEL_LSB = 0;  // 6 bits
   localparam int CAL_STAT_STATE_LSB = 8;  // 2 bits
@@ -66,5 +77,6 @@ package tw_reg_pkg;
   localparam logic [4:0] HITS_LOG2_RESET = 5'd16;
   localparam logic [15:0] CAL_TIMEOUT_RESET = 16'd64;
   localparam logic [15:0] IDLE_CYCLES_RESET = 16'd64;
+  localparam logic [11:0] HOLDOFF_RESET = 12'd4;
 
 endpackage

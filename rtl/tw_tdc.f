@@ -18,6 +18,7 @@ rtl/tw_group_buffer.sv
 rtl/tw_group.sv
 rtl/tw_table_store.sv
 rtl/tw_cd_engine.sv
+rtl/tw_coinc.sv
 rtl/tw_trigger.sv
 rtl/tw_frame_merger.sv
 rtl/tw_loss_sum.sv

@@ -24,6 +24,7 @@ module tw_tdc #(
     output logic                             o_tdl_half_res,
     // trigger
     input  logic                             i_trigger,
+    output logic                             o_coinc,
     // AXI4-Stream
     output logic [                     63:0] o_axis_tdata,
     output logic                             o_axis_tvalid,
@@ -60,6 +61,8 @@ module tw_tdc #(
   logic table_swap;
   logic [NUM_CHANNELS-1:0] gated;
   logic trig_lost;
+  coinc_cfg_t coinc_cfg;
+  logic coinc_found;
 
   tw_apb_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -80,10 +83,12 @@ module tw_tdc #(
       .i_frame_last  (frame_last),
       .i_frame_number(count[COUNT_W-1:CYCLE_W]),
       .o_cfg         (cfg),
+      .o_coinc_cfg   (coinc_cfg),
       .i_lost_inc    (lost_inc_r),
       .i_enc_err     (enc_err),
       .i_trig_seen   (trig_seen),
       .i_trig_lost   (trig_lost),
+      .i_coinc_found (coinc_found),
       .i_cal_channel (cal_channel),
       .i_cal_state   (cal_state),
       .i_cal_abandon (cal_abandon),
@@ -112,6 +117,26 @@ module tw_tdc #(
           tdl_span: cfg.tdl_span
       };
 
+  // COINCIDENCE TRIGGER
+  lead_flags_t [NUM_CHANNELS-1:0] lead;
+  logic coinc_on;
+  logic internal_trigger;
+
+  assign coinc_on = (coinc_cfg.source == SOURCE_COINCIDENCE) || (coinc_cfg.source == SOURCE_EITHER);
+
+  tw_coinc #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_coinc (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_lead     (lead),
+      .i_cfg      (coinc_cfg),
+      .o_trigger  (internal_trigger),
+      .o_found    (coinc_found),
+      .o_coinc    (o_coinc)
+  );
+
   // TRIGGER AND READOUT QUEUE
   localparam int CLOSE_PORT = NUM_GROUPS;
   localparam int EMIT_PORT = NUM_GROUPS + 1;
@@ -135,7 +160,9 @@ module tw_tdc #(
       .i_rst_n        (i_rst_n),
       .i_count        (count),
       .i_trigger      (i_trigger),
+      .i_internal     (internal_trigger),
       .i_readout      (cfg.readout),
+      .i_source       (coinc_cfg.source),
       .i_trig_lat     (cfg.trig_lat),
       .i_trig_win     (cfg.trig_win),
       .o_trig_seen    (trig_seen),
@@ -205,7 +232,9 @@ module tw_tdc #(
         .o_snoop_valid  (snoop_valid[group]),
         .o_snoop_channel(snoop_channel[group]),
         .o_snoop_code   (snoop_code[group]),
-        .o_snoop_res    (snoop_res[group])
+        .o_snoop_res    (snoop_res[group]),
+        .i_coinc_on     (coinc_on),
+        .o_lead         (lead[FIRST+:GROUP_SIZE])
     );
   end
 

@@ -7,8 +7,10 @@ module tw_trigger #(
     input  logic                                       i_rst_n,
     input  logic             [    tw_pkg::COUNT_W-1:0] i_count,
     input  logic                                       i_trigger,
+    input  logic                                       i_internal,  // coincidence, stamped like a pin edge
     // active configuration
     input  tw_pkg::readout_e                           i_readout,
+    input  tw_pkg::source_e                            i_source,
     input  logic             [ tw_pkg::TRIG_LAT_W-1:0] i_trig_lat,
     input  logic             [ tw_pkg::TRIG_WIN_W-1:0] i_trig_win,
     // status
@@ -80,13 +82,12 @@ module tw_trigger #(
     end
   end
 
-  assign o_trig_seen = sync && !sync_r;
-
   // PREVIOUS FRAME CONFIGURATION
   // A trigger detected in the first cycles of a frame belongs to the frame
-  // before, so its latency and window come from here.
+  // before, so its latency, window and source come from here.
   logic [TRIG_LAT_W-1:0] prev_lat_r;
   logic [TRIG_WIN_W-1:0] prev_win_r;
+  source_e prev_source_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,6 +99,31 @@ module tw_trigger #(
     end
   end
 
+  // The source loads only when it changed, so it adds no load at a
+  // steady source.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_source_r <= SOURCE_EXTERNAL;
+    end else if ((count_cycle == LAST_CYCLE) && (prev_source_r != i_source)) begin
+      prev_source_r <= i_source;
+    end
+  end
+
+  // TRIGGER TAKEN
+  // The internal trigger enters here, in the free-clock part of the unit, so
+  // it is numbered in every mode. A pin edge and an internal trigger in one
+  // cycle share one stamp and make one trigger.
+  logic pin_edge;
+  logic in_prev_frame;
+  source_e source_at_trigger;
+  logic pin_taken;
+
+  assign pin_edge = sync && !sync_r;
+  assign in_prev_frame = count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY);
+  assign source_at_trigger = in_prev_frame ? prev_source_r : i_source;
+  assign pin_taken = pin_edge && (source_at_trigger != SOURCE_COINCIDENCE);
+  assign o_trig_seen = pin_taken || i_internal;
+
   // STAGE 1: STAMP AND NUMBER
   logic                    s1_valid_r;
   stamp_t                  s1_stamp_r;
@@ -106,7 +132,6 @@ module tw_trigger #(
   logic   [TRIG_WIN_W-1:0] s1_win_r;
   logic   [    SPAN_W-1:0] s1_span_r;  // window end minus trigger, two's complement
   logic   [   EVENT_W-1:0] number_r;
-  logic                    in_prev_frame;
   logic   [TRIG_LAT_W-1:0] lat_at_trigger;
   logic   [TRIG_WIN_W-1:0] win_at_trigger;
 
@@ -121,7 +146,6 @@ module tw_trigger #(
   assign number_high_next = (&number_r[NUMBER_LOW_W-1:0])
       ? number_r[EVENT_W-1:NUMBER_LOW_W] + NUMBER_HIGH_W'(1) : number_r[EVENT_W-1:NUMBER_LOW_W];
 
-  assign in_prev_frame = count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY);
   assign lat_at_trigger = in_prev_frame ? prev_lat_r : i_trig_lat;
   assign win_at_trigger = in_prev_frame ? prev_win_r : i_trig_win;
 
@@ -540,6 +564,14 @@ module tw_trigger #(
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> used_now < ptr_t'(ITEM_DEPTH));
 
+  a_pin_ignored_at_coincidence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pin_edge && !i_internal && (source_at_trigger == SOURCE_COINCIDENCE) |=> !s1_valid_r);
+
+  a_pin_taken_otherwise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pin_edge && (source_at_trigger != SOURCE_COINCIDENCE) |=> s1_valid_r);
+
   a_triggers_limited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_push |-> used_now < ptr_t'(TRIG_DEPTH));
 
@@ -575,7 +607,7 @@ module tw_trigger #(
 
   a_edge_seen_in_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      idle_r && sync && !sync_r |=> number_r == $past(
+      idle_r && o_trig_seen |=> number_r == $past(
       number_r
   ) + 1'b1);
 

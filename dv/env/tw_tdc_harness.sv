@@ -14,6 +14,7 @@ module tw_tdc_harness #(
     output logic [         NUM_CHANNELS-1:0] tdl_enable,
     output logic                             tdl_half_res,
     output logic                             irq,
+    output logic                             coinc,
     tw_apb_if                                apb,
     tw_axis_if                               axis
 );
@@ -58,6 +59,7 @@ module tw_tdc_harness #(
       .o_tdl_enable(tdl_enable),
       .o_tdl_half_res(tdl_half_res),
       .i_trigger(trigger),
+      .o_coinc(coinc),
       .o_axis_tdata(axis.tdata),
       .o_axis_tvalid(axis.tvalid),
       .o_axis_tlast(axis.tlast),

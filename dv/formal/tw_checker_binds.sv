@@ -68,3 +68,15 @@ bind tw_power_ctrl tw_power_checker #(
     .i_tot_open  (i_tot_open),
     .channel_open(channel_open)
 );
+
+bind tw_coinc tw_coinc_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_coinc_checker (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_lead   (i_lead),
+    .i_cfg    (i_cfg),
+    .o_trigger(o_trigger),
+    .o_found  (o_found),
+    .o_coinc  (o_coinc)
+);

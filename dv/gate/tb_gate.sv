@@ -68,6 +68,7 @@ module tb_gate;
       .o_tdl_enable(tdl_enable),
       .o_tdl_half_res(tdl_half_res),
       .i_trigger(1'b0),
+      .o_coinc(),
       .o_axis_tdata(axis.tdata),
       .o_axis_tvalid(axis.tvalid),
       .o_axis_tlast(axis.tlast),

@@ -48,7 +48,8 @@ module tb_edge_assembler;
       .o_tot_open (tot_open),
       .o_tot_stamp(tot_stamp),
       .o_enc_err  (enc_err),
-      .o_rec_drop (rec_drop)
+      .o_rec_drop (rec_drop),
+      .o_lead     ()
   );
 
   // BEHAVIOURAL LINE

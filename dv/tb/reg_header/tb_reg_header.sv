@@ -8,6 +8,7 @@ module tb_reg_header;
   import "DPI-C" function string tw_header_name(input int index);
   import "DPI-C" function int unsigned tw_header_value(input int index);
   import "DPI-C" function int unsigned tw_header_stat_lost(input int channel);
+  import "DPI-C" function int unsigned tw_header_coinc_pair(input int pair);
 
   localparam int WATCHDOG_CYCLES = 1000;
 
@@ -56,6 +57,7 @@ module tb_reg_header;
     expect_value("TW_ADDR_CAL_CTRL", ADDR_CAL_CTRL);
     expect_value("TW_ADDR_CAL_TIMEOUT", ADDR_CAL_TIMEOUT);
     expect_value("TW_ADDR_PWR_CTRL", ADDR_PWR_CTRL);
+    expect_value("TW_ADDR_COINC_CTRL", ADDR_COINC_CTRL);
     expect_value("TW_ADDR_FRAME_LO", ADDR_FRAME_LO);
     expect_value("TW_ADDR_FRAME_HI", ADDR_FRAME_HI);
     expect_value("TW_ADDR_CAL_STAT", ADDR_CAL_STAT);
@@ -66,8 +68,11 @@ module tb_reg_header;
     expect_value("TW_ADDR_TRIG_LOST", ADDR_TRIG_LOST);
     expect_value("TW_ADDR_IRQ_STATUS", ADDR_IRQ_STATUS);
     expect_value("TW_ADDR_IRQ_ENABLE", ADDR_IRQ_ENABLE);
+    expect_value("TW_ADDR_COINC_COUNT", ADDR_COINC_COUNT);
     expect_value("TW_ADDR_STAT_LOST", ADDR_STAT_LOST);
     expect_value("TW_STAT_LOST_WORDS", NUM_CHANNELS_MAX);
+    expect_value("TW_ADDR_COINC_PAIR", ADDR_COINC_PAIR);
+    expect_value("TW_COINC_PAIR_WORDS", NUM_PAIRS);
 
     expect_value("TW_PARAMS_CHANNELS_SHIFT", PARAMS_CHANNELS_LSB);
     expect_value("TW_PARAMS_CHANNELS_MASK", field_mask(PARAMS_CHANNELS_LSB, 8));
@@ -123,6 +128,22 @@ module tb_reg_header;
     expect_value("TW_CAL_STAT_ABANDON_SHIFT", CAL_STAT_ABANDON_LSB);
     expect_value("TW_CAL_STAT_ABANDON_MASK", field_mask(CAL_STAT_ABANDON_LSB, 16));
 
+    expect_value("TW_COINC_SOURCE_SHIFT", COINC_SOURCE_LSB);
+    expect_value("TW_COINC_SOURCE_MASK", field_mask(COINC_SOURCE_LSB, $bits(source_e)));
+    expect_value("TW_COINC_WINDOW_SHIFT", COINC_WINDOW_LSB);
+    expect_value("TW_COINC_WINDOW_MASK", field_mask(COINC_WINDOW_LSB, WINDOW_W));
+    expect_value("TW_COINC_HOLDOFF_SHIFT", COINC_HOLDOFF_LSB);
+    expect_value("TW_COINC_HOLDOFF_MASK", field_mask(COINC_HOLDOFF_LSB, HOLDOFF_W));
+    expect_value("TW_COINC_HOLDOFF_MIN", HOLDOFF_MIN);
+    expect_value("TW_SOURCE_EXTERNAL", SOURCE_EXTERNAL);
+    expect_value("TW_SOURCE_COINCIDENCE", SOURCE_COINCIDENCE);
+    expect_value("TW_SOURCE_EITHER", SOURCE_EITHER);
+    expect_value("TW_PAIR_A_SHIFT", PAIR_A_LSB);
+    expect_value("TW_PAIR_A_MASK", field_mask(PAIR_A_LSB, CHAN_W));
+    expect_value("TW_PAIR_B_SHIFT", PAIR_B_LSB);
+    expect_value("TW_PAIR_B_MASK", field_mask(PAIR_B_LSB, CHAN_W));
+    expect_value("TW_PAIR_ENABLE_MASK", field_mask(PAIR_ENABLE_BIT, 1));
+
     expect_value("TW_IRQ_HIT_LOST", field_mask(IRQ_HIT_LOST, 1));
     expect_value("TW_IRQ_TRIG_LOST", field_mask(IRQ_TRIG_LOST, 1));
     expect_value("TW_IRQ_ENC_ERR", field_mask(IRQ_ENC_ERR, 1));
@@ -145,6 +166,8 @@ module tb_reg_header;
     expect_value("TW_PWR_IDLE_CYCLES_RESET", IDLE_CYCLES_RESET);
     expect_value("TW_PWR_CTRL_RESET", 32'(IDLE_CYCLES_RESET) << PWR_IDLE_CYCLES_LSB);
     expect_value("TW_IRQ_ENABLE_RESET", 0);
+    expect_value("TW_COINC_HOLDOFF_RESET", HOLDOFF_RESET);
+    expect_value("TW_COINC_CTRL_RESET", 32'(HOLDOFF_RESET) << COINC_HOLDOFF_LSB);
   endfunction
 
   // COMPARISON
@@ -186,6 +209,14 @@ module tb_reg_header;
       checked++;
       if (tw_header_stat_lost(channel) != 32'(ADDR_STAT_LOST) + 32'(4 * channel)) begin
         $error("TW_STAT_LOST(%0d) is 0x%03x", channel, tw_header_stat_lost(channel));
+        errors++;
+      end
+    end
+
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      checked++;
+      if (tw_header_coinc_pair(pair) != 32'(ADDR_COINC_PAIR) + 32'(4 * pair)) begin
+        $error("TW_COINC_PAIR(%0d) is 0x%03x", pair, tw_header_coinc_pair(pair));
         errors++;
       end
     end

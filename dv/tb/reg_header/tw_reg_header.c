@@ -29,6 +29,7 @@ static const struct header_entry entries[] = {
     ENTRY(TW_ADDR_CAL_CTRL),
     ENTRY(TW_ADDR_CAL_TIMEOUT),
     ENTRY(TW_ADDR_PWR_CTRL),
+    ENTRY(TW_ADDR_COINC_CTRL),
     ENTRY(TW_ADDR_FRAME_LO),
     ENTRY(TW_ADDR_FRAME_HI),
     ENTRY(TW_ADDR_CAL_STAT),
@@ -39,8 +40,11 @@ static const struct header_entry entries[] = {
     ENTRY(TW_ADDR_TRIG_LOST),
     ENTRY(TW_ADDR_IRQ_STATUS),
     ENTRY(TW_ADDR_IRQ_ENABLE),
+    ENTRY(TW_ADDR_COINC_COUNT),
     ENTRY(TW_ADDR_STAT_LOST),
     ENTRY(TW_STAT_LOST_WORDS),
+    ENTRY(TW_ADDR_COINC_PAIR),
+    ENTRY(TW_COINC_PAIR_WORDS),
     ENTRY(TW_PARAMS_CHANNELS_SHIFT),
     ENTRY(TW_PARAMS_CHANNELS_MASK),
     ENTRY(TW_PARAMS_TAPS_SHIFT),
@@ -88,6 +92,21 @@ static const struct header_entry entries[] = {
     ENTRY(TW_CAL_STAT_STATE_MASK),
     ENTRY(TW_CAL_STAT_ABANDON_SHIFT),
     ENTRY(TW_CAL_STAT_ABANDON_MASK),
+    ENTRY(TW_COINC_SOURCE_SHIFT),
+    ENTRY(TW_COINC_SOURCE_MASK),
+    ENTRY(TW_COINC_WINDOW_SHIFT),
+    ENTRY(TW_COINC_WINDOW_MASK),
+    ENTRY(TW_COINC_HOLDOFF_SHIFT),
+    ENTRY(TW_COINC_HOLDOFF_MASK),
+    ENTRY(TW_COINC_HOLDOFF_MIN),
+    ENTRY(TW_SOURCE_EXTERNAL),
+    ENTRY(TW_SOURCE_COINCIDENCE),
+    ENTRY(TW_SOURCE_EITHER),
+    ENTRY(TW_PAIR_A_SHIFT),
+    ENTRY(TW_PAIR_A_MASK),
+    ENTRY(TW_PAIR_B_SHIFT),
+    ENTRY(TW_PAIR_B_MASK),
+    ENTRY(TW_PAIR_ENABLE_MASK),
     ENTRY(TW_IRQ_HIT_LOST),
     ENTRY(TW_IRQ_TRIG_LOST),
     ENTRY(TW_IRQ_ENC_ERR),
@@ -105,6 +124,8 @@ static const struct header_entry entries[] = {
     ENTRY(TW_PWR_IDLE_CYCLES_RESET),
     ENTRY(TW_PWR_CTRL_RESET),
     ENTRY(TW_IRQ_ENABLE_RESET),
+    ENTRY(TW_COINC_HOLDOFF_RESET),
+    ENTRY(TW_COINC_CTRL_RESET),
 };
 
 int tw_header_count(void) { return (int)(sizeof(entries) / sizeof(entries[0])); }
@@ -114,6 +135,8 @@ const char *tw_header_name(int index) { return entries[index].name; }
 unsigned int tw_header_value(int index) { return entries[index].value; }
 
 unsigned int tw_header_stat_lost(int channel) { return TW_STAT_LOST(channel); }
+
+unsigned int tw_header_coinc_pair(int pair) { return TW_COINC_PAIR(pair); }
 
 #ifdef __cplusplus
 }

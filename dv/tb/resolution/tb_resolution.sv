@@ -58,6 +58,7 @@ module tb_resolution;
       .tdl_enable(tdl_enable),
       .tdl_half_res(tdl_half_res),
       .irq(irq),
+      .coinc(),
       .apb(apb),
       .axis(axis)
   );

@@ -704,19 +704,17 @@ module tb_tdc_regs;
         12'h00C,
         12'h028,
         12'h02C,
-        12'h044,
         12'h048,
         12'h04C,
-        12'h078,
         12'h07C,
         12'h0FC,
-        12'h200,
-        12'h204,
+        12'h280,
+        12'h284,
         12'h800,
         12'hFFC
     };
-    for (int i = 0; i < 12; i++) unmapped.push_back(12'h078 + 12'(4 * $urandom_range(33)));
-    for (int i = 0; i < 12; i++) unmapped.push_back(12'h200 + 12'(4 * $urandom_range(895)));
+    for (int i = 0; i < 12; i++) unmapped.push_back(12'h07C + 12'(4 * $urandom_range(32)));
+    for (int i = 0; i < 12; i++) unmapped.push_back(12'h280 + 12'(4 * $urandom_range(863)));
     for (int channel = NUM_CHANNELS; channel < 64; channel++) begin
       unmapped.push_back(ADDR_STAT_LOST + 12'(4 * channel));
     end
