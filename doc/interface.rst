@@ -875,7 +875,8 @@ channel FIFOs, the arbiter's grant and output register, the lookup, and the
 input stage and write pointer of the group buffer. The coarse timer, the
 registers, span completion, the time index, the buffer scans, the merger,
 the formatter and the table store keep the free clock, so a group whose
-gate is closed still passes every frame end on time.
+gate is closed still passes every frame end on time. The coincidence
+trigger has a gate of its own, described in its section.
 
 Gating never changes the stream. With any PWR_CTRL setting the block sends
 the same words, and counts the same losses and encoder errors, as with every
