@@ -134,3 +134,15 @@ bind tw_tdc tw_frames_checker #(
     .i_word         (merge_word),
     .i_word_ready   (merge_ready)
 );
+
+bind tw_coinc tw_coinc_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_coinc_checker (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_lead   (i_lead),
+    .i_cfg    (i_cfg),
+    .o_trigger(o_trigger),
+    .o_found  (o_found),
+    .o_coinc  (o_coinc)
+);
