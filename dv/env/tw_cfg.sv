@@ -13,6 +13,12 @@ class tw_cfg;
   int cal_timeout = 64;
   bit idle_gate;
   int idle_cycles = 64;
+  int coinc_source;  // 0 EXTERNAL, 1 COINCIDENCE, 2 EITHER
+  int coinc_window;
+  int coinc_holdoff = 4;
+  int pair_a[32];
+  int pair_b[32];
+  bit pair_en[32];
 
   function tw_cfg copy();
     tw_cfg other = new();
@@ -29,6 +35,12 @@ class tw_cfg;
     other.cal_timeout = cal_timeout;
     other.idle_gate = idle_gate;
     other.idle_cycles = idle_cycles;
+    other.coinc_source = coinc_source;
+    other.coinc_window = coinc_window;
+    other.coinc_holdoff = coinc_holdoff;
+    other.pair_a = pair_a;
+    other.pair_b = pair_b;
+    other.pair_en = pair_en;
     return other;
   endfunction
 endclass

@@ -26,6 +26,13 @@ class tw_ref_model;
   tw_trigger_event triggers[$];  // every trigger of every epoch
   longint trigger_count;  // triggers of the epoch, the next event number
 
+  // LEADING EDGES
+  // Every leading edge of the epoch for the coincidence model: its reported
+  // cycle e after any late correction, and the cycle s of the snapshot that
+  // first showed it
+  longint lead_cycles[][$];
+  longint lead_seen[][$];
+
   // PER CHANNEL
   int p0_count[];
   bit p0_measured[];
@@ -46,6 +53,8 @@ class tw_ref_model;
     tot_lead = new[num_channels];
     tot_max_of = new[num_channels];
     tot_dropping = new[num_channels];
+    lead_cycles = new[num_channels];
+    lead_seen = new[num_channels];
     epoch = -1;
     reset();
   endfunction
@@ -72,6 +81,8 @@ class tw_ref_model;
       p0_span[channel] = 268;
       tot_open[channel] = 1'b0;
       tot_dropping[channel] = 1'b0;
+      lead_cycles[channel].delete();
+      lead_seen[channel].delete();
     end
   endfunction
 
@@ -116,7 +127,21 @@ class tw_ref_model;
       12'h038: return {19'd0, 5'(written.hits_log2), 6'd0, 2'(written.cal_mode)};
       12'h03C: return 32'(written.cal_timeout);
       12'h040: return {8'd0, 16'(written.idle_cycles), 7'd0, written.idle_gate};
-      default: return 32'd0;
+      12'h044: begin
+        return {
+          4'd0, 12'(written.coinc_holdoff), 9'd0, 3'(written.coinc_window), 2'd0,
+          2'(written.coinc_source)
+        };
+      end
+      default: begin
+        if (addr >= 12'h200 && addr < 12'h280 && addr[1:0] == 2'd0) begin
+          int pair = int'((addr - 12'h200) >> 2);
+          return {
+            written.pair_en[pair], 17'd0, 6'(written.pair_b[pair]), 2'd0, 6'(written.pair_a[pair])
+          };
+        end
+        return 32'd0;
+      end
     endcase
   endfunction
 
@@ -184,7 +209,28 @@ class tw_ref_model;
         next.idle_gate = written.idle_gate;
         next.idle_cycles = written.idle_cycles;
       end
-      default: ;
+      12'h044: begin
+        written.coinc_source = (value[1:0] == 2'd3) ? 0 : int'(value[1:0]);
+        written.coinc_window = int'(value[6:4]);
+        written.coinc_holdoff = int'(value[27:16]);
+        if (written.coinc_holdoff < 4) written.coinc_holdoff = 4;
+        next = change_at(boundary);
+        next.coinc_source = written.coinc_source;
+        next.coinc_window = written.coinc_window;
+        next.coinc_holdoff = written.coinc_holdoff;
+      end
+      default: begin
+        if (addr >= 12'h200 && addr < 12'h280 && addr[1:0] == 2'd0) begin
+          int pair = int'((addr - 12'h200) >> 2);
+          written.pair_a[pair] = int'(value[5:0]);
+          written.pair_b[pair] = int'(value[13:8]);
+          written.pair_en[pair] = value[31];
+          next = change_at(boundary);
+          next.pair_a[pair] = written.pair_a[pair];
+          next.pair_b[pair] = written.pair_b[pair];
+          next.pair_en[pair] = written.pair_en[pair];
+        end
+      end
     endcase
   endfunction
 
@@ -239,6 +285,10 @@ class tw_ref_model;
     end else begin
       hit.cycle = edge_item.seen_cycle;
       hit.fine  = code;
+    end
+    if (edge_item.rising) begin
+      lead_cycles[channel].push_back(hit.cycle);
+      lead_seen[channel].push_back(edge_item.seen_cycle);
     end
     if (!edge_item.late && edge_item.lone && code <= 2) begin
       p0_count[channel]++;

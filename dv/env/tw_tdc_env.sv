@@ -26,6 +26,7 @@ module tw_tdc_env #(
   logic [NUM_CHANNELS-1:0] tdl_enable;
   logic tdl_half_res;
   logic irq;
+  logic coinc;
 
   tw_tdc_harness #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -42,6 +43,7 @@ module tw_tdc_env #(
       .tdl_enable(tdl_enable),
       .tdl_half_res(tdl_half_res),
       .irq(irq),
+      .coinc(coinc),
       .apb(apb),
       .axis(axis)
   );

@@ -14,6 +14,7 @@ module tw_tdc_harness #(
     output logic [         NUM_CHANNELS-1:0] tdl_enable,
     output logic                             tdl_half_res,
     output logic                             irq,
+    output logic                             coinc,
     tw_apb_if                                apb,
     tw_axis_if                               axis
 );
@@ -62,7 +63,8 @@ module tw_tdc_harness #(
       .o_axis_tvalid(axis.tvalid),
       .o_axis_tlast(axis.tlast),
       .i_axis_tready(axis.tready),
-      .o_irq(irq)
+      .o_irq(irq),
+      .o_coinc(coinc)
   );
 
 endmodule

@@ -28,6 +28,9 @@ package tw_top_pkg;
   localparam logic [11:0] TRIG_LOST = 12'h06C;
   localparam logic [11:0] IRQ_STATUS = 12'h070;
   localparam logic [11:0] IRQ_ENABLE = 12'h074;
+  localparam logic [11:0] COINC_CTRL = 12'h044;
+  localparam logic [11:0] COINC_COUNT = 12'h078;
+  localparam logic [11:0] COINC_PAIR = 12'h200;  // one word a pair
   localparam logic [11:0] STAT_LOST = 12'h100;  // one word a channel
 
   localparam logic [31:0] ID_VALUE = 32'h5457_4443;
@@ -39,6 +42,9 @@ package tw_top_pkg;
   localparam int CAL_CONTINUOUS = 0;
   localparam int CAL_FROZEN = 1;
   localparam int CAL_BYPASS = 2;
+  localparam int SOURCE_EXTERNAL = 0;
+  localparam int SOURCE_COINCIDENCE = 1;
+  localparam int SOURCE_EITHER = 2;
 
   function automatic logic [31:0] mode_value(bit triggered, int edge_mode, bit half);
     return {23'd0, half, 2'd0, 2'(edge_mode), 3'd0, triggered};
@@ -50,6 +56,14 @@ package tw_top_pkg;
 
   function automatic logic [31:0] pwr_ctrl_value(bit idle_gate, int idle_cycles);
     return {8'd0, 16'(idle_cycles), 7'd0, idle_gate};
+  endfunction
+
+  function automatic logic [31:0] coinc_ctrl_value(int source, int window, int holdoff);
+    return {4'd0, 12'(holdoff), 9'd0, 3'(window), 2'd0, 2'(source)};
+  endfunction
+
+  function automatic logic [31:0] coinc_pair_value(int channel_a, int channel_b, bit enable);
+    return {enable, 17'd0, 6'(channel_b), 2'd0, 6'(channel_a)};
   endfunction
 
   function automatic longint frame_start(longint frame);

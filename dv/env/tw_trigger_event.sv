@@ -2,8 +2,9 @@
 class tw_trigger_event;
   int epoch;
   longint number;  // event number, counted over every trigger since reset
-  longint cycle;  // cycle in which the pulse rose at the pin
+  longint cycle;  // stamp t: the pin's rising cycle, or a coincidence's cycle plus D_COINC
   bit triggered;  // readout mode in force during that cycle
+  bit internal;  // made by a coincidence, alone or with a pin edge
 
   // WINDOW
   longint start;  // trigger cycle minus TRIG_LAT
@@ -17,8 +18,9 @@ class tw_trigger_event;
 
   function string describe();
     return $sformatf(
-        "event %0d (trigger cycle %0d, window %0d to %0d%s)",
+        "event %0d (%strigger cycle %0d, window %0d to %0d%s)",
         number,
+        internal ? "internal " : "",
         cycle,
         first,
         stop - 1,
