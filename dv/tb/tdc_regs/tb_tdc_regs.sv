@@ -292,7 +292,8 @@ module tb_tdc_regs;
   logic [63:0] active_enable;
   bit active_half;
 
-  localparam logic [11:0] RW_ADDRS[10] = '{
+  localparam int NUM_PAIRS = 32;
+  localparam logic [11:0] BASE_ADDRS[11] = '{
       ADDR_CH_EN_LO,
       ADDR_CH_EN_HI,
       ADDR_MODE,
@@ -302,8 +303,29 @@ module tb_tdc_regs;
       ADDR_TRIG_WIN,
       ADDR_CAL_CTRL,
       ADDR_CAL_TIMEOUT,
-      ADDR_PWR_CTRL
+      ADDR_PWR_CTRL,
+      ADDR_COINC_CTRL
   };
+  logic [11:0] RW_ADDRS[$];  // the above, then every COINC_PAIR word
+
+  function automatic void build_rw_addrs();
+    RW_ADDRS = BASE_ADDRS;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) RW_ADDRS.push_back(pair_addr(pair));
+  endfunction
+
+  function automatic logic [11:0] pair_addr(int pair);
+    return ADDR_COINC_PAIR + 12'(4 * pair);
+  endfunction
+
+  function automatic bit is_pair_addr(logic [11:0] addr);
+    return addr >= ADDR_COINC_PAIR && addr < ADDR_COINC_PAIR + 12'(4 * NUM_PAIRS) && addr[1:0] == 2'd0;
+  endfunction
+
+  // One register at random, a COINC_PAIR word once in four
+  function automatic logic [11:0] random_rw_addr();
+    if ($urandom_range(3) == 0) return pair_addr($urandom_range(NUM_PAIRS - 1));
+    return BASE_ADDRS[$urandom_range(10)];
+  endfunction
 
   function automatic logic [31:0] rw_mask(logic [11:0] addr);
     case (addr)
@@ -316,7 +338,8 @@ module tb_tdc_regs;
       ADDR_CAL_TIMEOUT: return 32'h0000_FFFF;
       ADDR_PWR_CTRL: return 32'h00FF_FF01;
       ADDR_IRQ_ENABLE: return 32'h0000_000F;
-      default: return 32'h0;
+      ADDR_COINC_CTRL: return 32'h0FFF_0073;
+      default: return is_pair_addr(addr) ? 32'h8000_3F3F : 32'h0;
     endcase
   endfunction
 
@@ -335,6 +358,7 @@ module tb_tdc_regs;
       ADDR_CAL_CTRL: return 32'h0000_1000;
       ADDR_CAL_TIMEOUT: return 32'd64;
       ADDR_PWR_CTRL: return 32'h0000_4000;
+      ADDR_COINC_CTRL: return 32'h0004_0000;
       default: return 32'h0;
     endcase
   endfunction
@@ -348,6 +372,10 @@ module tb_tdc_regs;
     if (addr == ADDR_CAL_CTRL) begin
       if (value[12:8] < 5'd12) result[12:8] = 5'd12;
       if (value[12:8] > 5'd26) result[12:8] = 5'd26;
+    end
+    if (addr == ADDR_COINC_CTRL) begin
+      if (value[1:0] == 2'd3) result[1:0] = 2'd0;
+      if (value[27:16] < 12'd4) result[27:16] = 12'd4;
     end
     return result;
   endfunction
@@ -588,6 +616,7 @@ module tb_tdc_regs;
       check_reg(ADDR_ENC_ERR, 32'h0);
       check_reg(ADDR_TRIG_COUNT, 32'h0);
       check_reg(ADDR_TRIG_LOST, 32'h0);
+      check_reg(ADDR_COINC_COUNT, 32'h0);
       check_reg(ADDR_IRQ_STATUS, 32'h0);
       for (int channel = 0; channel < 64; channel++) begin
         if (channel < NUM_CHANNELS) check_reg(ADDR_STAT_LOST + 12'(4 * channel), 32'h0);
@@ -608,6 +637,8 @@ module tb_tdc_regs;
       reg_write(ADDR_CAL_TIMEOUT, 32'd3);
       reg_write(ADDR_PWR_CTRL, 32'h0000_2001);
       reg_write(ADDR_IRQ_ENABLE, 32'h0000_000F);
+      reg_write(ADDR_COINC_CTRL, 32'h0123_0052);
+      for (int pair = 0; pair < NUM_PAIRS; pair++) reg_write(pair_addr(pair), $urandom());
       reg_write(ADDR_APPLY, 32'h1);
       check_all_rw();
       check_reg(ADDR_APPLY, 32'h1);
@@ -632,15 +663,17 @@ module tb_tdc_regs;
     // Read-write registers with byte strobes
     for (int i = 0; i < 400; i++) begin
       if ($urandom_range(10) == 0) addr = ADDR_IRQ_ENABLE;
-      else addr = RW_ADDRS[$urandom_range(9)];
+      else addr = random_rw_addr();
       data = $urandom();
       strb = 4'($urandom_range(15));
       if (addr == ADDR_MODE && strb[0] && data[5:4] == 2'd3) data[5:4] = 2'd2;
       if (addr == ADDR_CAL_CTRL && strb[0] && data[1:0] == 2'd3) data[1:0] = 2'd1;
       // TDL_SPAN spans two bytes and is clamped: its bytes are written together
       if (addr == ADDR_TDL_SPAN) strb[1] = strb[0];
+      // and so is COINC_CTRL.holdoff
+      if (addr == ADDR_COINC_CTRL) strb[3] = strb[2];
       reg_write(addr, data, 1'b0, strb);
-      if ($urandom_range(2) == 0) check_mirror(RW_ADDRS[$urandom_range(9)]);
+      if ($urandom_range(2) == 0) check_mirror(random_rw_addr());
       if ($urandom_range(3) == 0) check_mirror(addr);
     end
     check_all_rw();
@@ -680,6 +713,7 @@ module tb_tdc_regs;
     reg_write(ADDR_GATED_LO, 32'hFFFF_FFFF, 1'b1);
     reg_write(ADDR_GATED_HI, 32'hFFFF_FFFF, 1'b1);
     reg_write(ADDR_TRIG_COUNT, 32'hFFFF_FFFF, 1'b1);
+    reg_write(ADDR_COINC_COUNT + 12'd1, 32'hFFFF_FFFF, 1'b1);
     check_reg(ADDR_ID, 32'h5457_4443);
     check_reg(ADDR_PARAMS, PARAMS_VALUE);
     check_reg(ADDR_FRAME_HI, 32'h0);
@@ -689,6 +723,8 @@ module tb_tdc_regs;
     // Counters and status take writes without an error
     reg_write(ADDR_ENC_ERR, 32'hFFFF_FFFF);
     reg_write(ADDR_TRIG_LOST, 32'hFFFF_FFFF);
+    reg_write(ADDR_COINC_COUNT, 32'hFFFF_FFFF);
+    check_reg(ADDR_COINC_COUNT, 32'h0);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       reg_write(ADDR_STAT_LOST + 12'(4 * channel), 32'hFFFF_FFFF);
     end
@@ -704,19 +740,18 @@ module tb_tdc_regs;
         12'h00C,
         12'h028,
         12'h02C,
-        12'h044,
         12'h048,
         12'h04C,
-        12'h078,
         12'h07C,
         12'h0FC,
-        12'h200,
-        12'h204,
+        12'h1FC,
+        12'h280,
+        12'h284,
         12'h800,
         12'hFFC
     };
-    for (int i = 0; i < 12; i++) unmapped.push_back(12'h078 + 12'(4 * $urandom_range(33)));
-    for (int i = 0; i < 12; i++) unmapped.push_back(12'h200 + 12'(4 * $urandom_range(895)));
+    for (int i = 0; i < 12; i++) unmapped.push_back(12'h07C + 12'(4 * $urandom_range(32)));
+    for (int i = 0; i < 12; i++) unmapped.push_back(12'h280 + 12'(4 * $urandom_range(863)));
     for (int channel = NUM_CHANNELS; channel < 64; channel++) begin
       unmapped.push_back(ADDR_STAT_LOST + 12'(4 * channel));
     end
@@ -774,6 +809,24 @@ module tb_tdc_regs;
       reg_write(ADDR_CAL_CTRL, value, 1'b0, 4'b0010);
       check_mirror(ADDR_CAL_CTRL);
     end
+
+    // COINC_CTRL: hold-off clamped to at least 4, source 3 stored as 0
+    for (int holdoff = 0; holdoff < 4096; holdoff += (holdoff < 8 || holdoff > 4088) ? 1 : 509) begin
+      for (int source = 0; source < 4; source++) begin
+        value = {4'($urandom()), 12'(holdoff), 9'($urandom()), 3'($urandom()), 2'($urandom()), 2'(source)};
+        reg_write(ADDR_COINC_CTRL, value);
+        check_mirror(ADDR_COINC_CTRL);
+        check_equal("clamped holdoff model", mirror[ADDR_COINC_CTRL][27:16], holdoff < 4 ? 4 : holdoff);
+        check_equal("source model", mirror[ADDR_COINC_CTRL][1:0], source == 3 ? 0 : source);
+      end
+    end
+
+    // COINC_PAIR channel fields as written, also beyond the build
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      value = {1'($urandom()), 17'($urandom()), 6'(63 - pair), 2'($urandom()), 6'(pair + 32)};
+      reg_write(pair_addr(pair), value);
+    end
+    for (int pair = 0; pair < NUM_PAIRS; pair++) check_mirror(pair_addr(pair));
   endtask
 
   task automatic test_apply();
@@ -901,6 +954,7 @@ module tb_tdc_regs;
     int missing;
     int lost;
     longint burst_start;
+    longint coinc_frame;
 
     // Channels 0 and 1 in LEAD mode from frame 1
     reg_write(ADDR_CH_EN_LO, 32'h0000_0003);
@@ -995,6 +1049,32 @@ module tb_tdc_regs;
     reg_write(ADDR_TRIG_LOST, 32'hFFFF_FFFF);
     check_reg(ADDR_TRIG_LOST, 32'h0);
     reg_write(ADDR_TRIG_COUNT, 32'h0, 1'b1);
+
+    // Coincidences of pair (0, 1) in triggerless mode count in COINC_COUNT
+    // and, as internal triggers, in TRIG_COUNT; a write clears COINC_COUNT
+    reg_write(pair_addr(0), 32'h8000_0100);
+    reg_write(ADDR_COINC_CTRL, 32'h0004_0011);
+    coinc_frame = env.count / FRAME_CYCLES + 1;
+    wait_count(frame_start(coinc_frame) + 100);
+    for (int i = 0; i < 5; i++) begin
+      longint cycle = frame_start(coinc_frame) + 200 + 50 * i;
+      add_rise(0, cycle, 200, 1);
+      add_rise(1, cycle + i % 2, 180 + i, 1);
+      add_fall(0, cycle + 10, 130, 1);
+      add_fall(1, cycle + 12, 140, 1);
+    end
+    add_rise(0, frame_start(coinc_frame) + 600, 200, 1);
+    add_rise(1, frame_start(coinc_frame) + 602, 180, 1);
+    add_fall(0, frame_start(coinc_frame) + 610, 130, 1);
+    add_fall(1, frame_start(coinc_frame) + 612, 140, 1);
+    wait_count(frame_start(coinc_frame) + 800);
+    check_reg(ADDR_COINC_COUNT, 32'd5);
+    check_reg(ADDR_TRIG_COUNT, 32'd5);
+    reg_write(ADDR_COINC_COUNT + 12'd2, 32'h0, 1'b1);
+    check_reg(ADDR_COINC_COUNT, 32'd5);
+    reg_write(ADDR_COINC_COUNT, 32'h0);
+    check_reg(ADDR_COINC_COUNT, 32'd0);
+    check_reg(ADDR_TRIG_COUNT, 32'd5);
     $display("counters: %0d hits lost in the burst", missing);
   endtask
 
@@ -1157,6 +1237,7 @@ module tb_tdc_regs;
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reset_values";
+    build_rw_addrs();
     env.max_cycles = 200_000;
     env.drive_line = 1'b0;
     env.build();
