@@ -1,4 +1,5 @@
 +incdir+dv/env
++incdir+dv/tb/tdc_coinc
 -f rtl/tw_tdc.f
 dv/models/fakeram7_128x64.sv
 dv/models/fakeregfile_128x64.sv

@@ -1069,6 +1069,8 @@ module tb_tdc_coinc #(
     finish(1'b1);
   endtask
 
+  `include "tdc_coinc_tof.svh"
+
   task automatic run_test(string name);
     case (name)
       "pair_window": test_pair_window();
@@ -1084,6 +1086,7 @@ module tb_tdc_coinc #(
       "fifo_full": test_fifo_full();
       "reset_mid": test_reset_mid();
       "random": test_random();
+      "tof_pairs": test_tof_pairs();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
