@@ -59,12 +59,12 @@ module tw_tdc_harness #(
       .o_tdl_enable(tdl_enable),
       .o_tdl_half_res(tdl_half_res),
       .i_trigger(trigger),
+      .o_coinc(coinc),
       .o_axis_tdata(axis.tdata),
       .o_axis_tvalid(axis.tvalid),
       .o_axis_tlast(axis.tlast),
       .i_axis_tready(axis.tready),
-      .o_irq(irq),
-      .o_coinc(coinc)
+      .o_irq(irq)
   );
 
 endmodule
