@@ -360,6 +360,7 @@ module tb_tdc_coinc #(
     int dropped = 0;
     int internal_events = 0;
     longint last_cycle;
+    logic [31:0] digest = 32'd0;
 
     drain_events(60000);
     repeat (64) @(negedge env.clk);
@@ -416,6 +417,12 @@ module tb_tdc_coinc #(
       env.fail($sformatf("trailers count %0d lost hits, STAT_LOST %0d", trailer_sum, stat_sum));
     end
 
+    // The trailer CRCs and numbers of every frame and event, so that two
+    // runs of one stimulus can be compared by their logs
+    foreach (env.stream.frames[i]) begin
+      digest = digest * 32'd31 + env.stream.frames[i].crc + 32'(env.stream.frames[i].number);
+    end
+    $display("RESULT stream digest %08h over %0d frames and events", digest, env.stream.frames.size());
     $display(
         "RESULT test=%s coincidences=%0d internal=%0d merged=%0d pins=%0d ignored_pins=%0d triggers=%0d events=%0d internal_events=%0d dropped=%0d event_hits=%0d frame_hits=%0d stat_lost=%0d o_coinc_cycles=%0d",
         test_name, coinc.coincidences.size(), coinc.made, coinc.merged, pins_fired,
@@ -579,9 +586,12 @@ module tb_tdc_coinc #(
     finish(1'b1);
   endtask
 
-  // Bursts of coincidences, one a cycle and one every third cycle, and
-  // coincidences just inside and just outside the hold-off. Short windows
-  // come faster than the stream sends them, so triggers may be dropped.
+  // Bursts of coincidences, one a cycle for 40 cycles, one every second
+  // cycle for 120 and one every third for 90, and coincidences just inside
+  // and just outside the hold-off. A burst of one a cycle brings two hits a
+  // cycle to a group that takes one, so it stays short enough for the
+  // channel FIFOs. Short windows come faster than the stream sends them,
+  // so triggers may be dropped.
   task automatic test_holdoff();
     int holdoff = 40;
     int stored;
@@ -600,7 +610,11 @@ module tb_tdc_coinc #(
       env.fail($sformatf("COINC_CTRL reads %08h after a hold-off of %0d", value, holdoff));
     end
 
-    for (int k = 0; k < 120; k++) pair_edges(2 * (k % 4), cycle + k, 2 * (k % 4) + 1, cycle + k);
+    for (int k = 0; k < 40; k++) pair_edges(2 * (k % 4), cycle + k, 2 * (k % 4) + 1, cycle + k);
+    cycle += 400;
+    for (int k = 0; k < 60; k++) begin
+      pair_edges(2 * (k % 4), cycle + 2 * k, 2 * (k % 4) + 1, cycle + 2 * k);
+    end
     cycle += 400;
     for (int k = 0; k < 30; k++) begin
       pair_edges(2 * (k % 4), cycle + 3 * k, 2 * (k % 4) + 1, cycle + 3 * k);
@@ -611,7 +625,7 @@ module tb_tdc_coinc #(
       pair_edges(2, cycle + stored + offset, 3, cycle + stored + offset);
       cycle += 300;
     end
-    placed = 120 + 30 + 6;
+    placed = 40 + 60 + 30 + 6;
     env.wait_count(cycle + 200);
     expect_model("coincidences", coinc.coincidences.size(), placed);
     finish(1'b1);
@@ -950,7 +964,8 @@ module tb_tdc_coinc #(
 
   // Coincidences every eight cycles with windows that end 1,400 cycles
   // after their trigger, so the trigger FIFO fills and internal triggers
-  // are dropped, counted in TRIG_LOST and raise the interrupt
+  // are dropped, counted in TRIG_LOST and raise the interrupt. Channels 6
+  // and 7 carry background hits.
   task automatic test_fifo_full();
     logic [31:0] value;
     longint cycle = frame_start(1) + 1500;
@@ -958,14 +973,15 @@ module tb_tdc_coinc #(
     env.board.expect_no_loss = 1'b1;
     env.write_reg(IRQ_ENABLE, 32'h2);
     setup(ALL_CHANNELS, 0, 1'b1, 100, 1500);
-    for (int pair = 0; pair < 4; pair++) set_pair(pair, 2 * pair, 2 * pair + 1);
+    for (int pair = 0; pair < 3; pair++) set_pair(pair, 2 * pair, 2 * pair + 1);
     set_coinc(SOURCE_COINCIDENCE, 0, 4);
-    hits(ALL_CHANNELS, frame_start(1) + 50, frame_start(3), 0.5);
+    hits(ALL_CHANNELS & ~64'h3F, frame_start(1) + 50, frame_start(3), 1.0);
     for (int k = 0; k < 30; k++) begin
-      pair_edges(2 * (k % 4), cycle + 8 * k, 2 * (k % 4) + 1, cycle + 8 * k);
+      pair_edges(2 * (k % 3), cycle + 8 * k, 2 * (k % 3) + 1, cycle + 8 * k);
     end
-    for (int k = 0; k < 4; k++) pair_edges(2 * k, frame_start(2) + 2000 + 400 * k, 2 * k + 1,
-                                           frame_start(2) + 2000 + 400 * k);
+    for (int k = 0; k < 3; k++) begin
+      pair_edges(2 * k, frame_start(2) + 2000 + 400 * k, 2 * k + 1, frame_start(2) + 2000 + 400 * k);
+    end
     env.wait_count(cycle + 400);
     env.read_reg(TRIG_LOST, value);
     if (value == 0) env.fail("no trigger dropped with the FIFO full");
