@@ -595,6 +595,7 @@ module tb_tdc_coinc #(
   task automatic test_holdoff();
     int holdoff = 40;
     int stored;
+    int other;
     int placed = 0;
     logic [31:0] value;
     longint cycle = frame_start(1) + 300;
@@ -625,8 +626,18 @@ module tb_tdc_coinc #(
       pair_edges(2, cycle + stored + offset, 3, cycle + stored + offset);
       cycle += 300;
     end
-    placed = 40 + 60 + 30 + 6;
-    env.wait_count(cycle + 200);
+
+    // The hold-off changes at the boundary inside the hold-off of a
+    // trigger, which keeps the value in force at its own stamp
+    other = stored == 4 ? 100 : 4;
+    pair_edges(0, frame_start(2) - 22, 1, frame_start(2) - 22);
+    pair_edges(2, frame_start(2) + 8, 3, frame_start(2) + 8);
+    pair_edges(4, frame_start(2) + 58, 5, frame_start(2) + 58);
+    pair_edges(6, frame_start(2) + 150, 7, frame_start(2) + 150);
+    placed = 40 + 60 + 30 + 6 + 4;
+    env.wait_count(frame_start(1) + 3500);
+    set_coinc(SOURCE_COINCIDENCE, 0, other);
+    env.wait_count(frame_start(2) + 300);
     expect_model("coincidences", coinc.coincidences.size(), placed);
     finish(1'b1);
   endtask
@@ -790,7 +801,9 @@ module tb_tdc_coinc #(
 
   // Triggerless readout: coincidences take numbers, count in TRIG_COUNT and
   // COINC_COUNT and pulse o_coinc, and make no event. Frame 3 is triggered,
-  // so its events show where the numbers stand.
+  // so its events show where the numbers stand, and internal triggers
+  // stamped just before, at and just after its limits show which readout
+  // mode decides.
   task automatic test_triggerless();
     longint cycle;
     cycle_list_t pins;
@@ -803,6 +816,15 @@ module tb_tdc_coinc #(
     set_coinc(SOURCE_COINCIDENCE, 2, 10);
     hits(ALL_CHANNELS & ~64'hF, frame_start(1) + 50, frame_start(5) - 50, 0.5);
     for (int frame = 1; frame <= 4; frame++) begin
+      // Internal triggers stamped beside the boundaries of triggered frame 3
+      if (frame == 3) begin
+        pair_edges(0, frame_start(3) - 23, 1, frame_start(3) - 23);
+        pair_edges(2, frame_start(3) - 12, 3, frame_start(3) - 12);
+      end
+      if (frame == 4) begin
+        pair_edges(0, frame_start(4) - 13, 1, frame_start(4) - 13);
+        pair_edges(2, frame_start(4) - 2, 3, frame_start(4) - 2);
+      end
       cycle = frame_start(frame) + 300;
       for (int i = 0; i < 8; i++) begin
         pair_edges(2 * (i % 2), cycle, 2 * (i % 2) + 1, cycle + i % 3);

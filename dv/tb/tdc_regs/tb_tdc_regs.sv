@@ -780,8 +780,8 @@ module tb_tdc_regs;
     check_reg(ADDR_APPLY, 32'h0);
     check_reg(ADDR_ID, 32'h5457_4443);
 
-    // The refused APPLY writes must not reach the ports at the boundary
-    wait_count(frame_start(1) + 20);
+    // The refused APPLY writes must not reach the ports at the next boundary
+    wait_count(frame_start(env.count / FRAME_CYCLES + 1) + 20);
     check_equal("APB accesses timed", accesses_timed > 500, 1);
   endtask
 
@@ -1067,14 +1067,21 @@ module tb_tdc_regs;
     add_rise(1, frame_start(coinc_frame) + 602, 180, 1);
     add_fall(0, frame_start(coinc_frame) + 610, 130, 1);
     add_fall(1, frame_start(coinc_frame) + 612, 140, 1);
-    wait_count(frame_start(coinc_frame) + 800);
-    check_reg(ADDR_COINC_COUNT, 32'd5);
-    check_reg(ADDR_TRIG_COUNT, 32'd5);
+
+    // A leading edge flagged ENC_ERR, beside a narrow pulse, takes part
+    add_narrow_pulse(0, frame_start(coinc_frame) + 700);
+    add_edge(0, frame_start(coinc_frame) + 700, 120, 1'b1);
+    add_rise(1, frame_start(coinc_frame) + 700, 180, 1);
+    add_fall(0, frame_start(coinc_frame) + 710, 130, 1);
+    add_fall(1, frame_start(coinc_frame) + 712, 140, 1);
+    wait_count(frame_start(coinc_frame) + 900);
+    check_reg(ADDR_COINC_COUNT, 32'd6);
+    check_reg(ADDR_TRIG_COUNT, 32'd6);
     reg_write(ADDR_COINC_COUNT + 12'd2, 32'h0, 1'b1);
-    check_reg(ADDR_COINC_COUNT, 32'd5);
+    check_reg(ADDR_COINC_COUNT, 32'd6);
     reg_write(ADDR_COINC_COUNT, 32'h0);
     check_reg(ADDR_COINC_COUNT, 32'd0);
-    check_reg(ADDR_TRIG_COUNT, 32'd5);
+    check_reg(ADDR_TRIG_COUNT, 32'd6);
     $display("counters: %0d hits lost in the burst", missing);
   endtask
 
