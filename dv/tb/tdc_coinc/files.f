@@ -10,6 +10,7 @@ dv/env/tw_env_pkg.sv
 dv/env/tw_model_pkg.sv
 dv/env/tw_top_pkg.sv
 dv/env/tw_tdc_env.sv
+dv/tb/tdc_coinc/tdc_coinc_tests.sv
 dv/tb/tdc_coinc/tb_tdc_coinc.sv
 -f dv/coverage/cover.f
 -f dv/formal/checkers.f
