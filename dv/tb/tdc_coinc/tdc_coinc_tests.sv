@@ -548,7 +548,8 @@ module tdc_coinc_tests #(
     finish(1'b1);
   endtask
 
-  // Several pairs firing in one cycle make one coincidence
+  // Several pairs firing in one cycle make one coincidence, and a pair
+  // whose channel is disabled between its two edges still fires on them
   task automatic test_multi_pair();
     longint cycle = frame_start(1) + 300;
     int placed = 0;
@@ -579,9 +580,17 @@ module tdc_coinc_tests #(
       cycle += 150;
       placed += 6;
     end
-    env.wait_count(cycle + 200);
-    expect_model("coincidences", coinc.coincidences.size(), placed);
-    expect_model("internal triggers", coinc.made, placed - 3);
+
+    // Channel 6 is disabled at the boundary between its edge and channel
+    // 7's, so only edges that were reported take part
+    pair_edges(6, frame_start(2) - 1, 7, frame_start(2));
+    pair_edges(6, frame_start(2) + 200, 7, frame_start(2) + 200);
+    env.wait_count(frame_start(1) + 3000);
+    env.write_reg(CH_EN_LO, ALL_CHANNELS[31:0] & ~32'h40);
+    env.write_reg(APPLY, 32'd1);
+    env.wait_count(frame_start(2) + 400);
+    expect_model("coincidences", coinc.coincidences.size(), placed + 1);
+    expect_model("internal triggers", coinc.made, placed - 3 + 1);
     finish(1'b1);
   endtask
 
