@@ -7,9 +7,9 @@
   // against the model, and every hit missing from an event must be counted
   // lost.
   task automatic test_tof_pairs();
-    real rate_mhz = 0.2;
+    real rate_mhz = 0.5;
     int spread = 4;
-    int frames = 4;
+    int frames = 2;
     int placed = 0;
     int singles = 0;
     longint last;
