@@ -1115,6 +1115,43 @@ module tdc_coinc_tests #(
     finish(1'b1);
   endtask
 
+  // A new configuration at every boundary for eight frames: source (the
+  // reserved value 3 included), window, hold-off, two pairs beside the
+  // three that see correlated pulses, readout mode, edge mode, TRIG_LAT and
+  // TRIG_WIN, with background hits and pin edges
+  task automatic test_random_switch();
+    longint last = frame_start(9);
+    int sources[6] = '{0, 1, 1, 2, 2, 3};
+    frames_expected = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    env.board.expect_no_loss = 1'b1;
+    env.sink.ready_percent = 85;
+    setup(ALL_CHANNELS, 0, 1'b1, coinc.d_coinc + 50, 200);
+    for (int pair = 0; pair < 4; pair++) set_pair(pair, 2 * pair, 2 * pair + 1);
+    set_coinc(SOURCE_EITHER, 3, 8);
+    hits(ALL_CHANNELS & ~64'h3F, frame_start(1) + 50, last, 1.0);
+    for (int pair = 0; pair < 3; pair++) begin
+      void'(tof_pairs(2 * pair, 2 * pair + 1, frame_start(1) + 50, last, 1.0, 4));
+    end
+    start_triggers(random_times(frame_start(1) + 100, last, 200, 800));
+    for (int frame = 2; frame <= 8; frame++) begin
+      env.wait_count(frame_start(frame) - 1500 + $urandom_range(1000));
+      env.write_reg(COINC_CTRL, coinc_ctrl_value(sources[$urandom_range(5)], $urandom_range(7),
+                                                 $urandom_range(60)));
+      set_pair($urandom_range(7, 3), $urandom_range(NUM_CHANNELS - 1), $urandom_range(NUM_CHANNELS - 1));
+      set_pair($urandom_range(31), $urandom_range(NUM_CHANNELS - 1), $urandom_range(NUM_CHANNELS - 1),
+               1'($urandom_range(1)));
+      env.write_reg(MODE, mode_value(1'($urandom_range(1)), $urandom_range(2), 1'b0));
+      env.write_reg(APPLY, 32'd1);
+      env.write_reg(TRIG_LAT, 32'($urandom_range(coinc.d_coinc + 300, 0)));
+      env.write_reg(TRIG_WIN, 32'($urandom_range(300, 20)));
+    end
+    env.wait_count(last + 1500);
+    check_frames_sent(8);
+    if (coinc.made < 20) env.fail($sformatf("only %0d internal triggers", coinc.made));
+    finish(1'b1);
+  endtask
+
   `include "tdc_coinc_tof.svh"
 
   task automatic run_test(string name);
@@ -1133,6 +1170,7 @@ module tdc_coinc_tests #(
       "reset_mid": test_reset_mid();
       "random": test_random();
       "tof_pairs": test_tof_pairs();
+      "random_switch": test_random_switch();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
