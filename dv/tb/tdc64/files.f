@@ -1,4 +1,5 @@
 +incdir+dv/env
++incdir+dv/tb/tdc_coinc
 -f rtl/tw_tdc.f
 dv/models/fakeram7_128x64.sv
 dv/models/fakeregfile_128x64.sv
@@ -13,4 +14,5 @@ dv/env/tw_tdc_env.sv
 dv/tb/tdc64/tdc64_tests.sv
 dv/tb/tdc_trig/tdc_trig_tests.sv
 dv/tb/tdc_power/tdc_power_tests.sv
+dv/tb/tdc_coinc/tdc_coinc_tests.sv
 dv/tb/tdc64/tb_tdc64.sv

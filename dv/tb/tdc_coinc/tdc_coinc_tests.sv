@@ -1,7 +1,10 @@
 // Tests of the coincidence trigger, one a run selected by +TEST. The module
-// drives the environment that its testbench names "env".
+// drives the environment "env" of the top that holds it (tb_tdc_coinc on
+// eight channels, tb_tdc64 on 64), and runs when bench_selected picks BENCH.
 module tdc_coinc_tests #(
-    parameter int NUM_CHANNELS = 8
+    parameter int NUM_CHANNELS = 8,
+    parameter string BENCH = "coinc",
+    parameter string DEFAULT_BENCH = "coinc"
 );
 
   import tw_env_pkg::*;
@@ -18,6 +21,7 @@ module tdc_coinc_tests #(
 
   typedef longint cycle_list_t[$];
 
+  bit active;  // this module's bench was picked for the run
   string test_name;
   tw_coinc_model coinc;
   int first_epoch;
@@ -34,7 +38,7 @@ module tdc_coinc_tests #(
   bit reset_seen;  // i_rst_n low at the previous falling edge
 
   always @(env.line_driven) begin
-    if (env.built) begin
+    if (active && env.built) begin
       if (!env.rst_n) begin
         if (reset_seen && env.coinc !== 1'b0) begin
           env.fail($sformatf("o_coinc is %b in reset", env.coinc));
@@ -1176,13 +1180,16 @@ module tdc_coinc_tests #(
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "pair_window";
-    env.max_cycles = 200000;
-    env.build();
-    coinc = new(env.model);
-    reset_block(5);
-    first_epoch = env.model.epoch;
-    run_test(test_name);
+    active = bench_selected(BENCH, DEFAULT_BENCH);
+    if (active) begin
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "pair_window";
+      env.max_cycles = 200000;
+      env.build();
+      coinc = new(env.model);
+      reset_block(5);
+      first_epoch = env.model.epoch;
+      run_test(test_name);
+    end
   end
 
 endmodule
