@@ -1,5 +1,4 @@
-// Group buffer with the count of the coarse timer, the windows of the
-// trigger unit and its write clock behind a gate, as in a channel group.
+// Group buffer fed by the coarse timer, the trigger unit and a gated write clock.
 module tw_context_group_buffer (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
