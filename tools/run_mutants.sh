@@ -6,7 +6,7 @@ work=$2
 shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${JOBS:-$(nproc)}
-timeout_s=${MUTANT_TIMEOUT:-300}
+timeout_s=${MUTANT_TIMEOUT:-900}
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 rm -rf "$work"/d[0-9]*-* "$work/clean" "$work/source"
