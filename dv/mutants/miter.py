@@ -41,7 +41,9 @@ def main():
             memories.add(cell["parameters"]["MEMID"].lstrip("\\"))
         elif cell["type"] in ("$dlatch", "$adlatch", "$dlatchsr", "$sr"):
             sys.exit(f"latch {cell_name} left after the clock gates were taken apart")
-    unknown = free - state - memories
+    # A variable of a struct or array type is kept apart with all its fields.
+    unknown = {name for name in free - memories
+               if not any(path == name or path.startswith((name + ".", name + "[")) for path in state)}
     if unknown:
         sys.exit("registers listed for the row are not in the netlist: " + ", ".join(sorted(unknown)))
 
