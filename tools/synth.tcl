@@ -63,10 +63,10 @@ read_sdc $sdc
 # CLOCK GATING
 # Every register bank that loads on an enable gets a library clock gate in
 # place of its hold multiplexer. Sets under four bits keep the multiplexer.
-# Registers behind a gate that the RTL places in their own module (the
-# channel FIFO) get none, so that they keep that single gate.
+# The channel FIFO gets none, because the RTL puts one gate in front of all
+# its registers.
 if {$clock_gate ne ""} {
-  set_clock_gating -cells $clock_gate -min_bits 4 -not_behind_gates
+  set_clock_gating -cells $clock_gate -min_bits 4 -except {*u_fifo*}
 }
 
 # BUILD
