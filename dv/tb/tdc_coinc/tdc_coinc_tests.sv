@@ -17,7 +17,6 @@ module tdc_coinc_tests #(
   localparam int TRIGGER_FIFO = 16;
   localparam int SYNC_BOUND = 8;  // cycles from the stamp into the trigger FIFO, at most
   localparam int READ_SLACK = 600;  // a group may still read a window after its trailer
-  localparam int COUNT_MARGIN = 48;  // cycles from a coincidence to its count, at most
 
   typedef longint cycle_list_t[$];
 
