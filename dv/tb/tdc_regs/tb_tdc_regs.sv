@@ -309,7 +309,8 @@ module tb_tdc_regs;
   logic [11:0] RW_ADDRS[$];  // the above, then every COINC_PAIR word
 
   function automatic void build_rw_addrs();
-    RW_ADDRS = BASE_ADDRS;
+    RW_ADDRS.delete();
+    foreach (BASE_ADDRS[i]) RW_ADDRS.push_back(BASE_ADDRS[i]);
     for (int pair = 0; pair < NUM_PAIRS; pair++) RW_ADDRS.push_back(pair_addr(pair));
   endfunction
 
