@@ -76,20 +76,6 @@ module tw_group #(
 
   assign count16 = i_count[STAMP_W-1:0];
 
-  // CHANNEL COUNT
-  // Every channel subtracts its stamp from the count, so the group gives its
-  // own channels a copy, taken one step ahead. The count steps by one every
-  // cycle and is zero in the first cycle after reset.
-  logic [STAMP_W-1:0] channel_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      channel_count_r <= '0;
-    end else begin
-      channel_count_r <= count16 + 1'b1;
-    end
-  end
-
   // POWER CONTROL
   fe_cfg_t [CHANNELS-1:0] fe_cfg;
   logic [CHANNELS-1:0] front_busy;
@@ -129,7 +115,7 @@ module tw_group #(
         .i_clk_fifo  (group_clk),
         .i_rst_n     (i_rst_n),
         .i_test_mode (i_test_mode),
-        .i_count     (channel_count_r),
+        .i_count     (count16),
         .i_snapshot  (i_snapshot[channel*NUM_TAPS+:NUM_TAPS]),
         .i_cfg       (fe_cfg[channel]),
         .o_head_valid(head_valid[channel]),
@@ -275,8 +261,6 @@ module tw_group #(
   // ASSERTIONS
   a_discard_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !lookup_ready);
-  a_channel_count_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_count_r == count16);
   a_no_grant_and_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (age_drop & ~pop) == '0);
 

@@ -201,12 +201,14 @@ module tw_group_buffer #(
 
   // The write pointer would drive all entries, so each quarter of the index
   // loads from a copy of its own. A copy takes the pointer a cycle before
-  // the load, from the count of that cycle and the write about to happen.
+  // the load, and the write of that cycle is added at the load, which keeps
+  // the write enable off the pointer's increment.
   localparam int INDEX_COPIES = (INDEX_SLOTS >= 32) ? 4 : 1;
   localparam int COPY_SHIFT = INDEX_W - $clog2(INDEX_COPIES);
   localparam int COPY_W = (INDEX_COPIES > 1) ? $clog2(INDEX_COPIES) : 1;
 
   ptr_t              index_copy_r                                [INDEX_COPIES];
+  logic              copy_step_r;
   logic              copy_load;
   logic [COPY_W-1:0] copy_wsel;  // copy of the next slot
   logic [COPY_W-1:0] copy_rsel;  // copy of the slot being loaded
@@ -218,15 +220,17 @@ module tw_group_buffer #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       index_copy_r <= '{default: '0};
+      copy_step_r  <= 1'b0;
     end else if (copy_load) begin
-      index_copy_r[copy_wsel] <= wr_ptr_r + ptr_t'(write_en);
+      index_copy_r[copy_wsel] <= wr_ptr_r;
+      copy_step_r <= write_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < INDEX_SLOTS; slot++) begin
       if (index_load && (index_waddr == INDEX_W'(slot))) begin
-        index_r[slot] <= index_copy_r[slot>>COPY_SHIFT];
+        index_r[slot] <= index_copy_r[slot>>COPY_SHIFT] + ptr_t'(copy_step_r);
       end
     end
   end
@@ -758,7 +762,7 @@ module tw_group_buffer #(
 
   a_index_copy_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      index_load |-> index_copy_r[copy_rsel] == wr_ptr_r);
+      index_load |-> index_copy_r[copy_rsel] + ptr_t'(copy_step_r) == wr_ptr_r);
 
   a_used_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= ptr_t'(DEPTH));
