@@ -7,7 +7,7 @@ PERIOD_PS = 1739.0
 LSB_PS = PERIOD_PS / 4096.0
 HITS_LOG2 = 25
 SEEDS = 2000
-MEASURED_LSB = 0.62  # smallest step mean of the resolution run
+MEASURED_LSB = 0.535  # smallest step mean of the resolution run
 
 
 def load_bins(path):
