@@ -17,9 +17,10 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_128x64.lib \
 	$(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# The halo keeps 10 um routing channels beside the RAMs. At 5 um the router
-# still drew metal past the pins of two register files.
-export MACRO_PLACE_HALO = 10 10
+# The halo keeps 12 um routing channels beside the RAMs. At 5 um the router
+# still drew metal past the pins of two register files, and at 10 um with a
+# 45% core it left 1,638 violations beside the register files.
+export MACRO_PLACE_HALO = 12 12
 
 # The router enters the register files' pins only from outside once their
 # footprint is obstructed on M4.
@@ -34,7 +35,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
