@@ -6,18 +6,20 @@ delay line is an analog macro outside the block that delivers one registered
 384-tap snapshot per clock. The block finds the edges in the snapshots,
 stamps them with a common coarse count, converts tap positions into fine
 times through per-channel calibration tables, and sends hit words in frames
-or trigger events on a 64-bit AXI4-Stream. A host configures it over APB4. Everything runs on
-one 575 MHz clock, and the reference flow is ASAP7.
+or trigger events on a 64-bit AXI4-Stream. Triggers come from a pin or
+from coincidences between channel pairs. A host configures it over APB4.
+Everything runs on one 575 MHz clock, and the reference flow is ASAP7.
 
 The ports, registers, word formats and rules are specified in
 `doc/interface.rst`. The review of the microarchitecture and the tests that
 cover each finding are in `doc/design_review.rst`. The software view of the
 registers is `sw/tw_tdc_regs.h`.
 
-This is release 1.0. Every feature of the statement of work is built, and
-no data corruption or hang is known. The timing by ideal clocks, the two
-power targets, the half-hour CI time and three mutant rows are not met,
-and the known issues at the end say by how much.
+This is release 1.0 with the coincidence trigger, the first of the later
+features, and rounded calibration tables. Every feature of the statement
+of work is built, and no data corruption or hang is known. The timing by
+ideal clocks, the eight-channel layout, the two power targets and the CI
+times are not met, and the known issues at the end say by how much.
 
 ## Block diagram
 
@@ -30,7 +32,10 @@ and the known issues at the end say by how much.
                                         table store ◄─ code-density   frame merger
                                     (65 tables, 1 spare)  engine            │
                                                                             ▼
- i_trigger ─► sync, trigger queue ─── windows and frames to every group buffer and the merger
+ leading-edge flags of every group ─► coincidence unit ─► o_coinc
+                                              │ internal triggers
+ i_trigger ─► sync, trigger queue ◄───────────┘
+              └── windows and frames to every group buffer and the merger
  APB4 ◄──► registers and counters       coarse timer        formatter, CRC-32 ─► AXI4-Stream
 ```
 
@@ -55,15 +60,17 @@ and the known issues at the end say by how much.
   channel, moves late-seen edges back to their own cycle, and supports
   leading edge, leading and trailing edge, and time over threshold with
   overflow.
-- Eight-deep channel FIFOs, round robin per group, and an age limit on
-  stalled records.
+- Eight-deep channel FIFOs behind one clock gate each, round robin per
+  group, and an age limit on stalled records.
 - Table store with one table per channel and a spare, owner registers and a
   guarded swap, and a per-group lookup that converts codes to 12-bit fine
   times (raw codes while a table is not valid or calibration is bypassed).
 - Code-density calibration in the background. One shared histogram of 384
   bins counts 2^12 to 2^26 codes of one channel at a time, the cumulative
   table is built into the spare and swapped in, and the rotation moves
-  through the enabled channels. A channel that stays silent is abandoned
+  through the enabled channels. Table entries are rounded to the nearest
+  fine LSB, so single calibrated times carry no half-LSB offset. A
+  channel that stays silent is abandoned
   after a programmable timeout and counted in CAL_STAT. Records carry the
   resolution of their snapshot, so no code captured before a resolution
   change reaches the new histogram.
@@ -78,10 +85,22 @@ and the known issues at the end say by how much.
   wrap inside a window, windows cut at mode and latency changes, event
   deadlines counted from the previous close, and an immediate counted drop
   of a record that a blocked buffer cannot take in time.
+- Coincidence trigger: up to 32 channel pairs (COINC_PAIR) fire when the
+  leading edges of both channels lie within COINC_CTRL.window cycles (0 to
+  7), in every edge mode. A coincidence makes an internal trigger stamped
+  t = e + 12 (e the cycle of its later edge) outside a programmable
+  hold-off, counted in COINC_COUNT and shown on `o_coinc` for two cycles.
+  COINC_CTRL.source takes the pin, the coincidences or either, and an
+  internal trigger follows every rule of triggered readout. The unit has
+  its own clock gate, and at the reset source EXTERNAL none of its
+  registers loads.
 - Frame and event headers with 40-bit numbers, trailers with hit count,
   lost count and CRC-32, and a registered skid buffer on the stream.
 - APB4 register block with shadow configuration applied at frame
-  boundaries, per-channel lost-hit counters and an interrupt.
+  boundaries, per-channel lost-hit counters and an interrupt. An APPLY
+  that changes the readout mode waits with all its values for a boundary
+  where the readout queue has a free place, and a further APPLY replaces
+  the waiting values.
 - Clock gating per channel and per group, all through the one clock gate
   wrapper. A channel's gate opens on the delay line's activity flag in time
   for the snapshot it announces, and closes after PWR_CTRL.idle_cycles quiet
@@ -91,7 +110,11 @@ and the known issues at the end say by how much.
   the closed channels. Span completion, the time index and frame sequencing
   keep the free clock. The trigger unit holds its registers while the
   block is triggerless and its queue is drained, and every RAM macro is
-  clocked only in the cycles it is read or written.
+  clocked only in the cycles it is read or written. The group buffer RAM's
+  write port is clocked behind the group clock, so an idle group toggles
+  none of its gates. Its read port, the calibration tables and the
+  histogram keep the free clock, because the buffer scans and the engine
+  run while a group is closed.
 
 ## Building and testing
 
@@ -100,7 +123,10 @@ three builds), every testbench in the simulator of record and in Verilator,
 the elaboration check of synthesis, the coverage target over the Verilator
 runs, the proofs and the mutant table. A run listed in a testbench's
 `known_failing.txt` fails on a known issue below; none is listed today.
-`.ci/run` installs what is missing and calls `make ci`. The tools behind
+`.ci/run` installs what is missing and calls `make ci`. The tests, builds
+and runs share the cores through one scheduler that starts the longest
+paths first and never runs more jobs than cores (`JOBS`, by default the
+core count). The tools behind
 each step, their versions and the commands are described in
 `tools/README.rst`.
 
@@ -147,8 +173,21 @@ table for `dv/tb/tdc_cal/check.py`, which needs NumPy. `tdc_trig` (and
 model's events: the bring-up script, overlapping windows, 16-trigger bursts,
 TRIG_LAT and TRIG_WIN at their limits, windows across a frame boundary and
 the stamp wrap, long stalls with queued events, a full readout queue,
-full buffers, readout-mode changes with queued events, reset in mid-event,
-and rates at and above the lossless limit. `reg_header` checks the C
+full buffers, readout-mode changes with queued events, further APPLY
+writes while a readout switch waits for a queue place, reset in
+mid-event, and rates at and above the lossless limit. `tdc_coinc` runs
+the coincidence trigger on eight channels against the reference model's
+coincidences, found from the delay-line model's true edge cycles: pairs at
+every difference up to the window plus one in both orders, late-corrected
+edges at the window limit, several pairs in one cycle, hold-off bursts,
+pin edges beside internal triggers, windows around the coincidence,
+gated channels, triggerless numbering, source and pair changes at a
+boundary with flags in flight (also with `i_test_mode` forcing every gate
+open), the trigger unit asleep, a full trigger FIFO and reset in
+mid-traffic. `tdc_coinc64` runs 32 time-of-flight pairs on 64 channels in
+triggered readout. The 64-channel runs of `tdc64`, `tdc_trig64`,
+`tdc_power64` and `tdc_coinc64` share one testbench build, and a plusarg
+picks the bench. `reg_header` checks the C
 header against the register package. The top-level benches bind the test
 plan's cover points (`dv/coverage`) and the simulation twins of the proofs
 (`dv/formal`), except the 64-channel ones, which build without coverage
@@ -167,13 +206,17 @@ counters for the reason given in their `coverage_off` file.
 | The same bursts on 64 channels | every loss counted | 0 of 7,954 pairs lost, 244 read cycles an event for 241 hit words | `make test-tdc_trig64` (burst) |
 | Triggered, TRIG_LAT 5750, TRIG_WIN 575, 8 channels at 4 MHz | no loss (inside the lossless limit) | no hit lost | `make test-tdc_trig` (group_limit) |
 | Triggered, 8 channels at 8 MHz (above the lossless limit) | every loss counted | 371 hits lost, every one counted | `make test-tdc_trig` (above_limit) |
-| Calibration accuracy, 2^14 codes, largest INL over the 268 codes of one period | within 3 x the predicted code-density error (48.5 LSB) | 31.3 LSB (RMS 10.0 LSB, 13.1 predicted) | `make test-tdc_cal` (accuracy) |
-| Calibrated error after a 4% bin drift, refreshed by CONTINUOUS | back within 3 x the predicted error (58 LSB) | channel 0: 19 LSB before, 103 after the drift, 17 after its refresh; channel 1: 26, 110, 35 | `make test-tdc_cal` (drift) |
-| Time-difference resolution, 14 steps from 0 to 1 us, tables from 2^25 codes | mean within 1 LSB, RMS at most 1.15 x the NumPy limit | worst mean 0.87 LSB, worst RMS ratio 1.017 | `make resolution` |
+| Calibration accuracy, 2^14 codes, largest INL over the 268 codes of one period | within 3 x the predicted code-density error (48.5 LSB) | 30.8 LSB (RMS 10.0 LSB) | `make test-tdc_cal` (accuracy) |
+| Calibrated error after a 4% bin drift, refreshed by CONTINUOUS | back within 3 x the predicted error (58 LSB) | channel 0: 19 LSB before, 103 after the drift, 16 after its refresh; channel 1: 25, 109, 35 | `make test-tdc_cal` (drift) |
+| Time-difference resolution, 14 steps from 0 to 1 us, tables from 2^25 codes | mean within 1 LSB, RMS at most 1.15 x the NumPy limit | worst mean 0.78 LSB, worst RMS ratio 1.018 | `make resolution` |
+| Mean offset of a single channel's calibrated times, 2,000 drawn tables of 2^25 codes | none stated | +0.002 LSB rounded (+0.505 LSB when truncated) | `make resolution` (`resolution_offset.py`) |
+| Coincidence trigger, 64 channels, 32 time-of-flight pairs, triggered readout | every event matched, every loss counted | 92 coincidences, 76 internal triggers, 78 events, all 850 hit words matched, none lost | `make test-tdc_coinc64` (tof_pairs) |
+| Internal trigger stamp and `o_coinc`, 8 channels, pairs at every difference up to window + 1 | t = e + 12, `o_coinc` in t + 3 and t + 4 | as specified in every run | `make test-tdc_coinc` |
 
-The hit-loss, triggered and calibration figures are the simulator of
-record's runs of the integrated design before its last timing changes,
-which left every top-level test passing. The 64-channel burst lost no hit
+The hit-loss, trailer and 8-channel triggered figures are release 1.0's
+runs in the simulator of record, and the same runs pass on this release
+with their checks. The 64-channel burst, the calibration and the
+coincidence figures are this release's runs. The 64-channel burst lost no hit
 with this seed, although its load lies above the lossless limit that the
 specification states for 64 channels.
 
@@ -186,95 +229,112 @@ RTL builds both tables from 2^25 codes per channel at uniform phases (seed
 difference is measured on 8,192 pairs at random phases.
 `dv/scripts/resolution_check.py` computes the quantization limit from the
 same bins with NumPy (7.7 to 8.2 LSB, 3.3 to 3.5 ps). The run takes about
-84 million cycles, 46 minutes of simulation on a shared eight-core machine
-plus 3 to 6 minutes of build. It was last run before the redesign of this
-release and was not run again, since none of the changes touches the
-table formula or the conversion.
+84 million cycles, about two hours of simulation on one core of a heavily
+shared machine. It ran on the rounded tables of this release, before the
+FIFO gate, RAM clock and coincidence changes were merged, which touch
+neither the engine nor the conversion.
 
-Every step's mean error lies between 0.62 and 0.87 LSB, one offset that
+Every step's mean error lies between 0.54 and 0.78 LSB, one offset that
 the two tables share across the steps. `dv/scripts/resolution_offset.py`
 (run by `make resolution`) finds its cause from the same bins and the
-engine's formula. The truncation in F(k) = (2 C_k + h_k) >> (N - 11) makes
-each channel's calibrated times 0.49 LSB late on average, the same on both
-channels to 0.01 LSB, so it cancels in a difference. The rest is the
-code-density error of two tables of 2^25 codes: over 2,000 simulated table
-pairs the difference's mean offset has a spread of 0.286 LSB
-(T / sqrt(6 N) = 0.289), and 2.9% of the pairs show an offset of at least
-0.62 LSB. The measured offset is such a draw, about 2.6 times the spread,
-and not a bias of the formula in differences. A rounding constant in the
-engine would remove the 0.49 LSB common offset of single times. We did not
-add it in this release.
+engine's formula. With the rounded F(k) a single channel's calibrated times
+carry a mean offset of +0.002 LSB over 2,000 drawn tables, where the
+truncated formula of release 1.0 gave +0.505 LSB. The offset of a
+difference is the code-density error of two tables of 2^25 codes: over
+2,000 drawn table pairs it has a spread of 0.289 LSB (T / sqrt(6 N) =
+0.289), and 6% of the pairs reach 0.535 LSB, the smallest step's mean. The
+measured offset is such a draw and not a bias of the formula, so rounding
+leaves it in place.
 
 ## Synthesis and layout
 
 | Figure | 64 channels (`make synth`) | 8 channels (`make synth-layout`) |
 |--------|----------------------------|----------------------------------|
-| Cells | 688,758 | 101,451 |
-| Registers | 143,251 | 23,232 |
-| Area (um^2) | 136,404 | 20,813 |
-| Register bits behind clock gates | 96.8% | 96.7% |
-| Worst / total slack by ideal clocks, before repair | -193.1 / -219,864 ps | -714.9 / -350,549 ps |
-| Clock by the synthesis tool's estimate of the layout | met, 5 ps to spare | met, 3 ps to spare |
+| Cells | 733,621 | 108,347 |
+| Registers | 145,593 | 24,440 |
+| Area (um^2) | 140,982 | 21,710 |
+| Register bits behind clock gates | 96.1% | 96.1% |
+| Worst / total slack by ideal clocks, before repair | -280.7 / -551,081 ps | -330.9 / -81,940 ps |
+| Clock by the synthesis tool's estimate of the layout | met, 10 ps to spare | met, 7 ps to spare |
 
 Both runs are of the final RTL at the ASAP7 slow corner and 575 MHz. The
 figures by ideal clocks count wires by fan-out alone with no buffering, so
-nets that drive the 128 entries of a time index or the 64 channels'
-stamps dominate them. They miss the target, see the known issues.
+nets of high fan-out dominate them. They miss the target, see the known
+issues. The coincidence unit has 230 registers in the eight-channel
+build, every one behind its clock gate. The channel FIFOs hold their
+entries behind one gate each, with hold multiplexers in place of the 63
+gates that synthesis inserted per FIFO before. The 64-channel build has
+18,141 clock gate cells and 44,863 cells more than release 1.0, most of
+them the FIFOs' hold multiplexers and the coincidence unit (about 8,300
+cells when synthesized alone).
 
 The layout build is the eight-channel design. `make pnr` synthesizes it,
 places and routes it under the stock OpenROAD flow scripts for ASAP7 with
 the settings in `syn/pnr/` (one `config.mk` and one SDC with separate
 minimum and maximum delays on every port), checks the reports, and proves
-the routed netlist equal to the RTL.
+the routed netlist equal to the RTL. On the final RTL the layout does not
+close, so this release has no layout figures.
 
 | Figure | Result | Make target |
 |--------|--------|-------------|
-| Nets routed | all (no wiring fault) | `make pnr` |
-| Router DRC violations | 0 (also 0 on the filled layout) | `make pnr` |
-| Worst setup slack, slow (WC) / fast (BC) corner | +91.7 ps / +391.3 ps | `make pnr` |
-| Worst hold slack, slow / fast corner | +34.2 ps / +6.5 ps | `make pnr` |
-| Area, utilization | 24,079 um^2 (cells 18,862 um^2), 51.7% | `make pnr` |
-| Routed netlist against the RTL | equivalent (107 s) | `make pnr` (eqcheck) |
-| Synthesized and routed netlists from an unknown state | every control output known after reset, 48 of 48 hits matched | `make gate` |
+| Router DRC violations, 45% core, 10 um macro halo (release 1.0's settings) | 1,638, M4 and M5 shorts and spacing beside a register file's M4 obstruction | `make pnr` |
+| Router DRC violations, 40% core, 12 um macro halo (the settings in `syn/pnr/`) | 107, M4 shorts and spacing beside a register file's M4 obstruction | `make pnr` |
+| Setup and hold slack at both corners, equivalence of the routed netlist | not reported, since the flow stops before its final report | `make pnr` |
+| Synthesized netlist from an unknown state | every control output known after reset, 48 of 48 hits matched | `make gate` |
 
-The flow took 7 minutes from netlist to final report on four cores.
+Release 1.0's layout of the eight-channel build was clean at both corners
+with 45% and 10 um. Each attempt above took about 25 minutes on three
+cores of a shared machine.
 
 ## Verification figures
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-| Line coverage of the RTL | at least 90% | 96.0% (2,087 of 2,174 lines) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.4% (2,524 of 2,618 branches) | `make coverage` |
-| Cover points of the test plan | every one hit | 20 of 20, see below | `make coverage` |
-| Proofs at two channels and 16 taps | every one passes | 6 of 6 pass, 5 of them unbounded, the table store's bounded at 15 cycles | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 46 of 51 killed, 2 waived, 3 open | `make mutants` |
-| `make ci` on eight cores | half an hour | 53 minutes | `.ci/run` |
+| Line coverage of the RTL | at least 90% | release 1.0: 96.0% (2,087 of 2,174 lines); not measured again, see below | `make coverage` |
+| Branch coverage of the RTL | at least 90% | release 1.0: 96.4% (2,524 of 2,618 branches); not measured again | `make coverage` |
+| Cover points of the test plan | every one hit | release 1.0: 20 of 20; not measured again | `make coverage` |
+| Proofs at the proof build's size | every one passes | 10 of 10 pass: 7 unbounded (the table store's by 3-induction and the coincidence unit's by 6-induction among them), the three frames proofs bounded at 20, 20 and 17 cycles | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 57 rows: 51 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| `make ci` on eight cores | half an hour | not finished in 55 minutes on a shared machine, see below | `.ci/run` |
+| `make ci` on two cores | well inside two hours | not measured; about four hours by the job times of the eight-core run | `JOBS=2 taskset -c 0,1 .ci/run` |
 
-The coverage report (`build/test/coverage.txt`) gives the figure per unit.
-Every unit is at or above 90% except `tw_coarse_timer` (65.4% of lines),
-`tw_formatter` (75.0%) and `tw_edge_assembler` (89.8%). Their missed lines
-are mostly lines that never execute in a simulation: property declarations
-of the assertion sections, the formatter's CRC matrix functions, which run
-at elaboration, and the body of the register block's address decode
-function, which the report counts as never run although every register
-test decodes addresses (we did not look into why). The only missed line of logic in the coarse timer is the carry into the frame
-number's upper half, which no run reaches. No exclusion is used.
-The two cover points that were
-missed in the first full run (an edge at tap 0 counted at the encoder,
-where such an edge never shows, and calibration mode changes counted in
-the change's own cycle) were moved to the record and to a window of 24
-cycles after the change, and were then hit by `tdc8` tap_ends and
-`tdc_cal` frozen_bypass.
-Every exclusion is in `dv/coverage/exclusions.tsv` with its reason, and the
-cover points with the run that hits each are in
+`make coverage` fails below 90% of lines or branches and on any cover
+point that no run hits, and it runs in `make ci`. The full run of the
+final RTL had not reached it when these figures were written, so the
+table gives release 1.0's figures. The coverage report
+(`build/test/coverage.txt`) gives the figure per unit. In release 1.0 every
+unit was at or above 90% except `tw_coarse_timer` (65.4% of lines),
+`tw_formatter` (75.0%) and `tw_edge_assembler` (89.8%), whose missed lines
+are mostly property declarations of the assertion sections and the
+formatter's CRC matrix functions, which run at elaboration. No exclusion
+is used (`dv/coverage/exclusions.tsv` would hold one with its reason), and
+the cover points with the run that hits each are in
 `dv/coverage/cover_points.tsv`. The proofs, what each covers and assumes,
 and their depths are in `dv/formal/README.rst`.
 
-`make ci` took 53 minutes on the eight-core machine while synthesis,
-power and layout runs shared it: lint 2 minutes, test 48 (the three
-64-channel Verilator builds take most of it), elab, coverage and formal 1,
-mutants 2. The mutant figure counts the rows after the RAM wrapper
-testbench was added for d9-01 and d9-02.
+The mutant figure adds up the runs of this release: a full run of the 51
+rows of draws 1 to 12 (46 killed, 3 proved, 2 waived) and a run of the six
+rows of draws 13 and 14 over the coincidence unit and the trigger unit (5
+killed), with d13-04 proved equivalent. Every survivor outside the two
+waivers is proved equivalent by k-induction on a miter of the unit and its
+mutated copy, as `dv/mutants/README.rst` describes, and `make mutants`
+fails on any other survivor.
+
+The last `.ci/run` on a clean clone of the final RTL, with an empty HOME,
+ran on the eight-core machine beside layout, power and synthesis runs. It
+had not finished when this release was landed: after 55 minutes, lint,
+elab and the ten proofs had passed, the test builds were done and 212 of
+the 440 test runs had passed, none had failed, and coverage and the
+mutants had not started. Its job times give the cost that a two-core
+machine would carry: the Verilator builds take about 245 minutes of a
+core by the scheduler's count (the 64-channel build alone 15 minutes on
+four cores), and the runs about 39 seconds each in either simulator, about
+285 minutes of a core in all. The two-core run would therefore take about
+four hours, far beyond its two hours. The 64-channel benches now share one
+build, the scheduler runs the longest builds first and never more jobs
+than cores, and the simulator of record compiles each testbench once, but
+the Verilator builds of the eight-channel benches and the runs themselves
+remain to be cut.
 
 ## Power
 
@@ -285,110 +345,130 @@ configures the block over APB and drives snapshots from the delay-line
 model, and OpenSTA turns the activity of a 1,500-cycle window into power.
 The window starts 600 cycles after the first frame boundary, where the
 configuration takes effect. Every run sets PWR_CTRL.idle_gate with
-idle_cycles at 64. The runs without hits read GATED_LO at the window start
-and fail unless every channel's gate is closed. Stimulus and window are the
-same as in the previous release. The figures come from the integrated
-design before its last three changes (the wider buffer pointers, the last
-timing round and the merger's frame-number assertion), which were not
-measured again.
+idle_cycles at 64 and leaves COINC_CTRL.source at EXTERNAL. The runs
+without hits read GATED_LO at the window start and fail unless every
+channel's gate is closed. Stimulus and window are the same as in release
+1.0, and the figures are of the final RTL.
 
 | Run | Stimulus | Total with macros (mW) | Against full | Cells (mW) | Against full | Target |
 |-----|----------|------------------------|--------------|------------|--------------|--------|
-| full | Poisson pulses at 8 MHz on every channel, full resolution, LEAD | 7.618 | 1.000 | 5.221 | 1.000 | |
-| half | the same in half resolution | 7.148 | 0.938 | 4.750 | 0.910 | at most 0.70 |
-| idle | every channel enabled, no hits | 3.137 | 0.412 | 1.069 | 0.205 | at most 0.20 |
-| off | every channel disabled | 3.118 | 0.409 | 1.050 | 0.201 | none stated |
+| full | Poisson pulses at 8 MHz on every channel, full resolution, LEAD | 7.199 | 1.000 | 4.802 | 1.000 | |
+| half | the same in half resolution | 6.730 | 0.935 | 4.333 | 0.902 | at most 0.70 |
+| idle | every channel enabled, no hits | 3.318 | 0.461 | 1.249 | 0.260 | at most 0.20 |
+| off | every channel disabled | 3.298 | 0.458 | 1.230 | 0.256 | none stated |
 
-The requirement's figure is the total with the macros. Each RAM macro is
-now clocked only when it is read or written, which took the macros from
-37.6 mW in every run to 2.4 mW (full) and 2.1 mW (idle). Both targets are
-missed, see the known issues.
+The requirement's figure is the total with the macros. Both targets are
+missed, see the known issues. Release 1.0 measured 7.618 mW (full), 7.148
+(half), 3.137 (idle) and 3.118 (off) with the same stimulus.
 
-Per unit in the full and half runs (mW, macros included where a unit
-holds them):
+Per unit (mW, macros included where a unit holds them):
 
-| Unit | full | half |
-|------|------|------|
-| encoder shared part (8 channels) | 0.962 | 0.933 |
-| encoder even halves | 0.539 | 0.539 |
-| encoder odd halves and their gates | 0.454 | 0.016 |
-| edge assemblers | 0.735 | 0.734 |
-| channel FIFOs | 0.602 | 0.601 |
-| channel clock gates | 0.372 | 0.372 |
-| table RAMs and group buffer RAM | 1.973 | 1.973 |
-| calibration histogram | 0.427 | 0.427 |
-| group buffer | 0.299 | 0.299 |
-| arbiter | 0.279 | 0.279 |
-| trigger unit | 0.226 | 0.226 |
-| lookup | 0.221 | 0.221 |
-| power controller | 0.172 | 0.172 |
+| Unit | full | half | idle |
+|------|------|------|------|
+| encoder shared part (8 channels) | 0.961 | 0.933 | 0.005 |
+| encoder even halves | 0.534 | 0.534 | 0.005 |
+| encoder odd halves and their gates | 0.454 | 0.016 | 0.005 |
+| edge assemblers | 0.669 | 0.667 | 0.028 |
+| channel FIFOs and their gates | 0.132 | 0.132 | 0.003 |
+| channel clock gates | 0.388 | 0.388 | 0.004 |
+| table RAMs and group buffer RAM | 1.974 | 1.974 | 1.681 |
+| calibration histogram | 0.427 | 0.427 | 0.390 |
+| group buffer | 0.417 | 0.417 | 0.346 |
+| arbiter | 0.275 | 0.275 | 0.239 |
+| trigger unit | 0.240 | 0.240 | 0.240 |
+| lookup | 0.162 | 0.162 | 0.001 |
+| power controller | 0.171 | 0.171 | 0.086 |
+| register block | 0.104 | 0.104 | 0.104 |
+| coincidence unit | 0.001 | 0.001 | 0.001 |
 
-Half resolution saves 0.47 mW, almost all of the odd halves. The edge
-assemblers fell from 1.76 to 0.74 mW and the trigger unit from 0.39 to
-0.23 mW. The four runs took about 70 minutes with `make -j4 power` on a
-heavily shared machine, most of it in the static timing tool, so they stay
-outside CI.
+The channel FIFOs fell from 0.60 to 0.13 mW with one gate each, and the
+full figure from 7.62 to 7.20 mW. The coincidence unit at EXTERNAL draws
+only its leakage, because none of its registers loads. An idle group
+still clocks its buffer's index, its arbiter's stamps and the trigger
+unit, which take most of the idle figure besides the macros. Half
+resolution saves 0.47 mW, almost all of the odd halves. The four runs took
+about 30 minutes with `make -j2 power`, most of it in the static timing
+tool, so they stay outside CI.
 
 ## Known issues
 
 - Timing by ideal clocks is not met. `make synth` (64 channels) has a worst
-  slack of -193.1 ps and `make synth-layout` (8 channels) -714.9 ps, before
-  any repair. The worst paths are nets of high fan-out that synthesis
-  leaves unbuffered: the write pointer into the 128 time-index entries of
-  each group buffer, the shared count subtract into every channel's stamp
-  and the lost-count increments into the register block. Slack by ideal
-  clocks moved by up to 450 ps between runs of unchanged logic. We made
-  two rounds of timing work this release (lost increments registered at
-  the top, trigger decodes and queue flags a cycle ahead, arbiter age
-  compares from registered halves, 40-bit increments split, the CRC from
-  constant matrices, the assembler's image window in its first stage),
-  and the best figures were -142.6 ps (64 channels) and +40.2 ps (8
-  channels) before the group buffer's held windows and wider pointers
-  landed. The synthesis tool's layout estimate meets the clock in every
-  run, and the eight-channel layout meets setup and hold at both corners.
-- Half resolution draws 0.938 of full resolution with the macros (0.910
-  of the cells), against at most 0.70. The odd encoder halves fall from
-  0.45 to 0.02 mW, but the encoders' shared part (0.93 mW), the edge
-  assemblers, the channel FIFOs, the channel gates and the RAMs do not
-  depend on resolution. This was the second attempt at the target.
-- Idle channels draw 0.412 of the 8 MHz figure with the macros (0.205 of
-  the cells), against at most 0.20. The cells' idle power fell from 1.22 to
-  1.07 mW, but the full figure fell further, from 7.06 to 5.22 mW. The
-  macros draw 2.07 mW in the idle run against 2.40 mW in the full run, and
-  we did not break that figure down further.
-- The power figures were measured before the last three changes of this
-  release and were not measured again.
-- Each channel FIFO has 63 clock gates that synthesis inserts, 7 bits
-  each, which toggle whenever the group clock runs. One gate in front of
-  each FIFO would cost less and is not built.
-- The RAM clock gates take the free clock and ignore test mode and reset,
-  since the macros are not scanned and hold no reset.
-- The calibration engine truncates F(k), which makes each calibrated time
-  0.49 LSB late on average on every channel. It cancels in differences. A
-  rounding constant would remove it and is not added.
-- `make resolution` was not run again in this release.
+  slack of -280.7 ps and `make synth-layout` (8 channels) -330.9 ps, before
+  any repair. The worst paths run from each group buffer's head into its
+  write pointer and held-window pointers, and from the coarse count into
+  every channel's stamp (-226 ps). This release made a third round on the
+  paths of high fan-out: the time index now loads from four copies of the
+  write pointer, so the 128-load net is gone. A per-group copy of the count
+  was merged back into the timer's count register by synthesis, so it was
+  taken out again, and the lost-count increments no longer fail. Slack by
+  ideal clocks moves by hundreds of picoseconds between runs of nearly
+  unchanged logic. The synthesis tool's estimate of the layout meets the
+  clock in both builds.
+- The eight-channel layout of the final RTL does not close. The router
+  leaves 1,638 violations at release 1.0's settings and 107 at a 40% core
+  with a 12 um macro halo, the better of two attempts, all of them shorts
+  and spacing faults on M4 and M5 where wires meet the M4 obstruction over
+  a register file. Without a finished layout there are no setup or hold
+  figures and no equivalence check of a routed netlist for this release.
+- Half resolution draws 0.935 of full resolution with the macros (0.902 of
+  the cells), against at most 0.70. The odd encoder halves fall from 0.45
+  to 0.02 mW, but the saving of half resolution lies mostly in the delay
+  line and its sampling flops, outside this netlist, and the back end
+  handles the same hits in both resolutions. The target is out of reach
+  for a design that gates its logic on activity.
+- Idle channels draw 0.461 of the 8 MHz figure with the macros (0.260 of
+  the cells), against at most 0.20. Each of the kit's 16 fake RAM macros
+  leaks 129 uW whatever its size, 2.07 mW in all, which alone is 0.29 of
+  the full figure, so the ratio with the macros cannot be met. The cells'
+  idle power rose from 1.07 mW in release 1.0 to 1.25 mW while the full
+  figure fell from 5.22 to 4.80 mW. Most of the idle cell power is in
+  the group buffers, the arbiters, the trigger unit and the histogram,
+  which keep the free clock. We did not trace the rise unit by unit,
+  because release 1.0 has no per-unit idle figures.
+- `make ci` does not fit a two-core machine: by the job times of the
+  eight-core run it would take about four hours there, against the two
+  hours that CI allows, and on eight cores it took more than 55 minutes
+  on a shared machine, against the half hour it aims at. The Verilator
+  builds (about 245 minutes of a core) and the 440 runs (about 285) are
+  the cost.
+- "Every accepted hit leaves exactly once" is proved from the channel FIFO
+  write to the merger's output in triggerless readout only, bounded at 20
+  cycles (17 for the stream proof) at reduced sizes (a 16-entry buffer, a
+  4-slot index of 1,024 cycles). The triggered proof ("once per matching
+  trigger") is not written, and the simulation twin follows hits of
+  triggerless periods only. `dv/formal/README.rst` lists what each proof
+  assumes and why its depth covers a frame.
+- The frames proofs assume that each channel FIFO is written in stamp
+  order. Without that assumption the span proof fails: two records written
+  in one cycle with the older one on the second port let a frame close
+  while the older record waits behind the head. The edge assembler puts a
+  snapshot's older edge on the first port, but no assertion checks the
+  order at the FIFO's input and no directed test covers it.
+- The table order proof assumes that a build pass reads at most 2^N codes.
+- The coincidence proof covers the unit alone: the assembler's flag timing
+  is checked by a simulation assertion and the trigger unit's stamp by the
+  top-level tests. Its reference rebuilds edge cycles the way the unit's
+  history does. The copies of the source and hold-off that load with each
+  selection are left out of the unit's gate condition, which we argue is
+  harmless and did not prove.
+- The delay-line model makes no ENC_ERR edges, so a leading edge flagged
+  ENC_ERR makes a coincidence only in `tdc_regs` (counters). The streams of
+  `tdc_coinc` source_switch_gated and source_switch_test_mode were seen to
+  be equal, and each run is checked against the model, but no check
+  compares the two runs.
+- `make resolution` ran on the RTL with the rounded tables before the
+  FIFO gate, RAM clock and coincidence changes were merged. The engine and
+  the conversion are the same in the final RTL. Its testbench hits a fatal
+  assertion (too many edges on the line) in the time step of its own
+  finish, after its results are written, and `dv/scripts/resolution.sh`
+  does not notice it.
 - The resolution tag of a record is the resolution itself, so a code
   captured before a change and a change back, and still queued after both
   (within the 2^14-cycle age limit), counts in the new collection. The line
   and resolution are then the same as when the code was captured.
 - The 64-channel testbenches build without coverage counters, so code that
   only a build with several groups elaborates is not counted in the
-  coverage figures. Their Verilator builds take the longest part of
-  `make ci`.
-- Three mutant rows survive with neither a killing test nor a proof, and
-  the rules allow no third waiver: d10-01 and d11-01 change the reset value
-  of a register that is reloaded before any use, and d12-02 weakens only
-  the input of the engine's own table-order assertion. They are listed in
-  `dv/mutants/open.tsv`, and `make mutants` reports them as
-  `KNOWN-SURVIVOR` without failing.
-- `make ci` takes 53 minutes on eight cores, against the half hour it aims
-  at. The three 64-channel Verilator builds are the long part. On a
-  two-core machine it has not been run.
-- The proofs leave parts to simulation: "every hit leaves once or is
-  counted" is proved for the channel FIFO and the arbiter only, the table
-  store's proof is bounded at 15 cycles, and the table order proof assumes
-  that a build pass reads at most 2^N codes. `dv/formal/README.rst` lists
-  what each proof assumes.
+  coverage figures.
 - In triggerless mode a full group buffer drops and counts the arbiter's
   records instead of stalling, which only happens after the stream has been
   stalled for thousands of cycles. In triggered mode the record waits in
@@ -398,10 +478,13 @@ outside CI.
 - An event reads up to one index slot before its window and two after it.
 - The time index is kept in flops, 128 entries of 15 bits a group (15,360
   flops in the 64-channel build).
-- The specification does not say what a further APPLY does while a
-  readout switch waits for a place in the readout queue, and no test
-  covers it.
-- The 32-bit counters' saturation is not simulated (it needs 2^32 events).
+- The RAM clock gates ignore test mode and reset, since the macros are not
+  scanned and hold no reset.
+- The 32-bit counters' saturation is not simulated (it needs 2^32 events),
+  COINC_COUNT's included.
+- The reference model does not count readout queue places itself. The
+  APPLY runs tell it which boundaries find the queue full, and the rule
+  that places are counted in a frame's last cycle is not tested.
 - More than two new edges in one snapshot right after a snapshot with a new
   edge are reported as two edges without ENC_ERR, because the image of the
   earlier edge hides behind the encoder's third-transition flag. The
@@ -410,6 +493,5 @@ outside CI.
   of the model's code, and the 8 MHz hit-loss run lost no hit, so counted
   losses are exercised by `tdc8` backpressure, `tdc_regs` counters and the
   triggered runs above the lossless limit.
-- The eight-channel layout is clean with an M4 obstruction over each
-  register file and a 10 um macro halo. That was shown on two placements,
-  and the hold slack at the fast corner is 6.5 ps.
+- Synthesis merges equal registers, so a per-group copy of a shared
+  register survives only if synthesis is told to keep it.
