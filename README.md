@@ -18,8 +18,9 @@ registers is `sw/tw_tdc_regs.h`.
 This is release 1.0 with the coincidence trigger, the first of the later
 features, and rounded calibration tables. Every feature of the statement
 of work is built, and no data corruption or hang is known. The timing by
-ideal clocks, the eight-channel layout, the two power targets and the CI
-times are not met, and the known issues at the end say by how much.
+ideal clocks, the eight-channel layout, the two power targets, the power
+of the coincidence trigger at its reset source and the CI times are not
+met, and the known issues at the end say by how much.
 
 ## Block diagram
 
@@ -279,7 +280,8 @@ close, so this release has no layout figures.
 |--------|--------|-------------|
 | Router DRC violations, 45% core, 10 um macro halo (release 1.0's settings) | 1,638, M4 and M5 shorts and spacing beside a register file's M4 obstruction | `make pnr` |
 | Router DRC violations, 40% core, 12 um macro halo (the settings in `syn/pnr/`) | 107, M4 shorts and spacing beside a register file's M4 obstruction | `make pnr` |
-| Setup and hold slack at both corners, equivalence of the routed netlist | not reported, since the flow stops before its final report | `make pnr` |
+| Setup and hold slack at both corners | not reported, since the flow stops at its final report | `make pnr` |
+| Routed netlist of the second attempt against the RTL | equivalent | `make pnr` (eqcheck) |
 | Synthesized netlist from an unknown state | every control output known after reset, 48 of 48 hits matched | `make gate` |
 
 Release 1.0's layout of the eight-channel build was clean at both corners
@@ -290,23 +292,21 @@ cores of a shared machine.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-| Line coverage of the RTL | at least 90% | release 1.0: 96.0% (2,087 of 2,174 lines); not measured again, see below | `make coverage` |
-| Branch coverage of the RTL | at least 90% | release 1.0: 96.4% (2,524 of 2,618 branches); not measured again | `make coverage` |
-| Cover points of the test plan | every one hit | release 1.0: 20 of 20; not measured again | `make coverage` |
+| Line coverage of the RTL | at least 90% | 96.0% (2,258 of 2,351 lines) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.4% (2,717 of 2,818 branches) | `make coverage` |
+| Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 10 of 10 pass: 7 unbounded (the table store's by 3-induction and the coincidence unit's by 6-induction among them), the three frames proofs bounded at 20, 20 and 17 cycles | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 57 rows: 51 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| `make ci` on eight cores | half an hour | not finished in 55 minutes on a shared machine, see below | `.ci/run` |
+| `make ci` on eight cores | half an hour | 68 minutes to the end of coverage on a shared machine, mutants not finished, see below | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured; about four hours by the job times of the eight-core run | `JOBS=2 taskset -c 0,1 .ci/run` |
 
 `make coverage` fails below 90% of lines or branches and on any cover
-point that no run hits, and it runs in `make ci`. The full run of the
-final RTL had not reached it when these figures were written, so the
-table gives release 1.0's figures. The coverage report
-(`build/test/coverage.txt`) gives the figure per unit. In release 1.0 every
-unit was at or above 90% except `tw_coarse_timer` (65.4% of lines),
-`tw_formatter` (75.0%) and `tw_edge_assembler` (89.8%), whose missed lines
-are mostly property declarations of the assertion sections and the
-formatter's CRC matrix functions, which run at elaboration. No exclusion
+point that no run hits, and it runs in `make ci`. The coverage report
+(`build/test/coverage.txt`) gives the figure per unit. Every unit is at or
+above 90% except `tw_coarse_timer` (65.4% of lines), `tw_formatter`
+(75.0%) and `tw_edge_assembler` (89.2%), whose missed lines are mostly
+property declarations of the assertion sections and the formatter's CRC
+matrix functions, which run at elaboration. `tw_coinc` is at 100%. No exclusion
 is used (`dv/coverage/exclusions.tsv` would hold one with its reason), and
 the cover points with the run that hits each are in
 `dv/coverage/cover_points.tsv`. The proofs, what each covers and assumes,
@@ -321,11 +321,11 @@ mutated copy, as `dv/mutants/README.rst` describes, and `make mutants`
 fails on any other survivor.
 
 The last `.ci/run` on a clean clone of the final RTL, with an empty HOME,
-ran on the eight-core machine beside layout, power and synthesis runs. It
-had not finished when this release was landed: after 55 minutes, lint,
-elab and the ten proofs had passed, the test builds were done and 212 of
-the 440 test runs had passed, none had failed, and coverage and the
-mutants had not started. Its job times give the cost that a two-core
+ran on the eight-core machine beside layout, power and synthesis runs.
+Lint, elab and the ten proofs passed, all 440 test runs passed (none
+known failing) and coverage passed 68 minutes after the start. The
+mutant step had not finished when this release was landed. Its job times
+give the cost that a two-core
 machine would carry: the Verilator builds take about 245 minutes of a
 core by the scheduler's count (the 64-channel build alone 15 minutes on
 four cores), and the runs about 39 seconds each in either simulator, about
@@ -383,7 +383,12 @@ Per unit (mW, macros included where a unit holds them):
 
 The channel FIFOs fell from 0.60 to 0.13 mW with one gate each, and the
 full figure from 7.62 to 7.20 mW. The coincidence unit at EXTERNAL draws
-only its leakage, because none of its registers loads. An idle group
+only its leakage, because none of its registers loads. The same RTL before
+the coincidence trigger, the APPLY rule and the proofs' size parameters
+were merged drew 7.074 mW (full) and 3.188 mW (idle), so the final RTL
+draws 0.126 and 0.129 mW more at EXTERNAL: the register block 0.056 mW
+(it now holds the coincidence configuration), the trigger unit 0.016 mW
+and the group buffers 0.084 mW, whose rise we did not explain. An idle group
 still clocks its buffer's index, its arbiter's stamps and the trigger
 unit, which take most of the idle figure besides the macros. Half
 resolution saves 0.47 mW, almost all of the odd halves. The four runs took
@@ -409,7 +414,15 @@ tool, so they stay outside CI.
   with a 12 um macro halo, the better of two attempts, all of them shorts
   and spacing faults on M4 and M5 where wires meet the M4 obstruction over
   a register file. Without a finished layout there are no setup or hold
-  figures and no equivalence check of a routed netlist for this release.
+  figures for this release. The routed netlist of the second attempt was
+  proved equal to the RTL.
+- With COINC_CTRL.source at EXTERNAL the final RTL draws 0.126 mW more
+  than the same RTL without the coincidence trigger in the full run
+  (7.199 against 7.074 mW) and 0.129 mW more in the idle run, where it
+  should draw no more. The register block (+0.056 mW, the coincidence
+  configuration) and the trigger unit (+0.016 mW) account for part of it,
+  and the group buffers (+0.084 mW) for the rest, which we did not explain.
+  No attempt to reduce it has been made yet.
 - Half resolution draws 0.935 of full resolution with the macros (0.902 of
   the cells), against at most 0.70. The odd encoder halves fall from 0.45
   to 0.02 mW, but the saving of half resolution lies mostly in the delay
@@ -427,8 +440,9 @@ tool, so they stay outside CI.
   because release 1.0 has no per-unit idle figures.
 - `make ci` does not fit a two-core machine: by the job times of the
   eight-core run it would take about four hours there, against the two
-  hours that CI allows, and on eight cores it took more than 55 minutes
-  on a shared machine, against the half hour it aims at. The Verilator
+  hours that CI allows, and on eight cores it took 68 minutes to the end
+  of coverage on a shared machine, against the half hour it aims at for
+  the whole run. The Verilator
   builds (about 245 minutes of a core) and the 440 runs (about 285) are
   the cost.
 - "Every accepted hit leaves exactly once" is proved from the channel FIFO
