@@ -298,7 +298,7 @@ cores of a shared machine.
 | Proofs at the proof build's size | every one passes | 10 of 10 pass: 7 unbounded (the table store's by 3-induction and the coincidence unit's by 6-induction among them), the three frames proofs bounded at 20, 20 and 17 cycles | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 57 rows: 51 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | `make ci` on eight cores | half an hour | 68 minutes to the end of coverage on a shared machine, mutants not finished, see below | `.ci/run` |
-| `make ci` on two cores | well inside two hours | not measured; about four hours by the job times of the eight-core run | `JOBS=2 taskset -c 0,1 .ci/run` |
+| `make ci` on two cores | well inside two hours | not measured; close to four hours by the job times of the eight-core run | `JOBS=2 taskset -c 0,1 .ci/run` |
 
 `make coverage` fails below 90% of lines or branches and on any cover
 point that no run hits, and it runs in `make ci`. The coverage report
@@ -328,9 +328,10 @@ mutant step had not finished when this release was landed. Its job times
 give the cost that a two-core
 machine would carry: the Verilator builds take about 245 minutes of a
 core by the scheduler's count (the 64-channel build alone 15 minutes on
-four cores), and the runs about 39 seconds each in either simulator, about
-285 minutes of a core in all. The two-core run would therefore take about
-four hours, far beyond its two hours. The 64-channel benches now share one
+four cores), and the 440 runs 29 seconds each on average, 210 minutes of
+a core in all. The two-core run would therefore take close to four hours,
+far beyond its two hours, even though the build count overstates what a
+compile at four jobs uses. The 64-channel benches now share one
 build, the scheduler runs the longest builds first and never more jobs
 than cores, and the simulator of record compiles each testbench once, but
 the Verilator builds of the eight-channel benches and the runs themselves
@@ -443,8 +444,8 @@ tool, so they stay outside CI.
   hours that CI allows, and on eight cores it took 68 minutes to the end
   of coverage on a shared machine, against the half hour it aims at for
   the whole run. The Verilator
-  builds (about 245 minutes of a core) and the 440 runs (about 285) are
-  the cost.
+  builds (about 245 minutes of a core) and the 440 runs (210) are the
+  cost.
 - "Every accepted hit leaves exactly once" is proved from the channel FIFO
   write to the merger's output in triggerless readout only, bounded at 20
   cycles (17 for the stream proof) at reduced sizes (a 16-entry buffer, a
