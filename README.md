@@ -312,13 +312,14 @@ the cover points with the run that hits each are in
 `dv/coverage/cover_points.tsv`. The proofs, what each covers and assumes,
 and their depths are in `dv/formal/README.rst`.
 
-The mutant figure adds up the runs of this release: a full run of the 51
-rows of draws 1 to 12 (46 killed, 3 proved, 2 waived) and a run of the six
-rows of draws 13 and 14 over the coincidence unit and the trigger unit (5
-killed), with d13-04 proved equivalent. Every survivor outside the two
-waivers is proved equivalent by k-induction on a miter of the unit and its
-mutated copy, as `dv/mutants/README.rst` describes, and `make mutants`
-fails on any other survivor.
+The mutant figure is the run of the last `.ci/run` with the proofs as
+they now stand: 51 rows killed by their tests, d1-17, d11-01, d12-02 and
+d13-04 proved equivalent by k-induction on a miter of the unit and its
+mutated copy, and d1-23 and d10-01 waived as equivalent, as
+`dv/mutants/README.rst` describes. `make mutants` fails on any other
+survivor. d10-01's proof passed on the RTL before the group buffer's RAM
+write port moved behind the group clock, and the proof flow cannot take
+apart a clock gate behind another one.
 
 The last `.ci/run` on a clean clone of the final RTL, with an empty HOME,
 ran on the eight-core machine beside layout, power and synthesis runs.
@@ -508,5 +509,8 @@ tool, so they stay outside CI.
   of the model's code, and the 8 MHz hit-loss run lost no hit, so counted
   losses are exercised by `tdc8` backpressure, `tdc_regs` counters and the
   triggered runs above the lossless limit.
+- d10-01 is waived because its sequential proof no longer runs: the proof
+  flow leaves a clock gate behind another clock gate as a latch, which the
+  group buffer's RAM write port now has.
 - Synthesis merges equal registers, so a per-group copy of a shared
   register survives only if synthesis is told to keep it.
