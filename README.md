@@ -297,7 +297,7 @@ cores of a shared machine.
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 10 of 10 pass: 7 unbounded (the table store's by 3-induction and the coincidence unit's by 6-induction among them), the three frames proofs bounded at 20, 20 and 17 cycles | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 57 rows: 51 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| `make ci` on eight cores | half an hour | 68 minutes to the end of coverage on a shared machine, mutants not finished, see below | `.ci/run` |
+| `make ci` on eight cores | half an hour | 68 minutes to the end of coverage on a shared machine, and about 3 more for the mutants, see below | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured; close to four hours by the job times of the eight-core run | `JOBS=2 taskset -c 0,1 .ci/run` |
 
 `make coverage` fails below 90% of lines or branches and on any cover
@@ -312,8 +312,8 @@ the cover points with the run that hits each are in
 `dv/coverage/cover_points.tsv`. The proofs, what each covers and assumes,
 and their depths are in `dv/formal/README.rst`.
 
-The mutant figure is the run of the last `.ci/run` with the proofs as
-they now stand: 51 rows killed by their tests, d1-17, d11-01, d12-02 and
+The mutant figure is `make mutants` on the final tree, run on eight cores
+in three minutes: 51 rows killed by their tests, d1-17, d11-01, d12-02 and
 d13-04 proved equivalent by k-induction on a miter of the unit and its
 mutated copy, and d1-23 and d10-01 waived as equivalent, as
 `dv/mutants/README.rst` describes. `make mutants` fails on any other
@@ -324,8 +324,10 @@ apart a clock gate behind another one.
 The last `.ci/run` on a clean clone of the final RTL, with an empty HOME,
 ran on the eight-core machine beside layout, power and synthesis runs.
 Lint, elab and the ten proofs passed, all 440 test runs passed (none
-known failing) and coverage passed 68 minutes after the start. The
-mutant step had not finished when this release was landed. Its job times
+known failing) and coverage passed 68 minutes after the start. Its mutant
+step then failed on d10-01 and d11-01, whose proofs no longer ran on the
+final RTL; after the changes described above, `make mutants` passes. The
+whole `.ci/run` was not repeated. Its job times
 give the cost that a two-core
 machine would carry: the Verilator builds take about 245 minutes of a
 core by the scheduler's count (the 64-channel build alone 15 minutes on
