@@ -58,11 +58,28 @@ verilate() {
 
 # Every build compiles the same Verilator runtime files, so ccache, where it
 # is installed, compiles them once for the whole run.
+# Verilator inlines every task of a test into the coroutine of the initial
+# block that calls it, up to 190,000 lines in one function. GCC spends minutes
+# on such a function at -Os and seconds at -O0, and the coroutine only
+# sequences the test, so a source file of its own (one that Verilator keeps
+# out of the --output-groups files) that holds a coroutine of more than
+# 20,000 lines compiles at -O0, with the model's header read as text because
+# the precompiled one is built for -Os. The rest of the model stays at -Os.
 compile() {
-  local key=$1 dir=$build/verilator/$1 cache=""
+  local key=$1 dir=$build/verilator/$1 cache="" file base
   [ -f "$dir/Vtb_$key.mk" ] || return 0
   ! command -v ccache >/dev/null 2>&1 || cache=ccache
-  CCACHE_DIR=$ccache_dir OBJCACHE=$cache make -C "$dir" -f "Vtb_$key.mk" -j "$build_jobs" \
+  {
+    echo "include Vtb_$key.mk"
+    for file in $(awk 'FNR == 1 { body = 0 } /^VlCoroutine .*\{$/ { body = 1; lines = 0; next }
+      body && /^}/ { if (lines > 20000) print FILENAME; body = 0; next } body { lines++ }' "$dir"/*.cpp | sort -u); do
+      base=$(basename "$file" .cpp)
+      grep -qxF "  $base \\" "$dir/Vtb_${key}_classes.mk" || continue
+      echo "$base.o: private OPT_FAST = -O0"
+      echo "$base.o: private VK_PCH_I_FAST = -include Vtb_${key}__pch.h"
+    done
+  } >"$dir/compile.mk"
+  CCACHE_DIR=$ccache_dir OBJCACHE=$cache make -C "$dir" -f compile.mk -j "$build_jobs" \
     ${VERILATOR_MAKE_EXTRA:-} >>"$build/logs/$key.verilator.build.log" 2>&1
 }
 
