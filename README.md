@@ -298,7 +298,7 @@ cores of a shared machine.
 | Proofs at the proof build's size | every one passes | 10 of 10 pass: 7 unbounded (the table store's by 3-induction and the coincidence unit's by 6-induction among them), the three frames proofs bounded at 20, 20 and 17 cycles | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 57 rows: 51 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | `make ci` on eight cores | half an hour | 68 minutes to the end of coverage on a shared machine, and about 3 more for the mutants, see below | `.ci/run` |
-| `make ci` on two cores | well inside two hours | not measured; close to four hours by the job times of the eight-core run | `JOBS=2 taskset -c 0,1 .ci/run` |
+| `make ci` on two cores | well inside two hours | 83 minutes on the tree before the coincidence tests were merged, on shared cores; about 95 minutes expected for the final tree, not measured | `JOBS=2 taskset -c 0,1 .ci/run` |
 
 `make coverage` fails below 90% of lines or branches and on any cover
 point that no run hits, and it runs in `make ci`. The coverage report
@@ -327,18 +327,23 @@ Lint, elab and the ten proofs passed, all 440 test runs passed (none
 known failing) and coverage passed 68 minutes after the start. Its mutant
 step then failed on d10-01 and d11-01, whose proofs no longer ran on the
 final RTL; after the changes described above, `make mutants` passes. The
-whole `.ci/run` was not repeated. Its job times
-give the cost that a two-core
-machine would carry: the Verilator builds take about 245 minutes of a
-core by the scheduler's count (the 64-channel build alone 15 minutes on
-four cores), and the 440 runs 29 seconds each on average, 210 minutes of
-a core in all. The two-core run would therefore take close to four hours,
-far beyond its two hours, even though the build count overstates what a
-compile at four jobs uses. The 64-channel benches now share one
-build, the scheduler runs the longest builds first and never more jobs
-than cores, and the simulator of record compiles each testbench once, but
-the Verilator builds of the eight-channel benches and the runs themselves
-remain to be cut.
+whole `.ci/run` was not repeated.
+
+On two cores, `JOBS=2 taskset -c 0,1 bash .ci/run` on a clean clone with an
+empty HOME took 83 minutes (lint and elab 1.6, formal 0.6, test 77.6,
+coverage under 0.1, mutants 3.5), with every check passing and at most
+2.5 GB of memory in use. That tree had the shared 64-channel build, the
+scheduler and the build options of this release, but not yet the
+coincidence tests, the frames checker or the new proofs and mutant rows,
+and an eight-job run shared its cores for most of the time. By the job
+times those additions cost about 12 minutes on two cores, so we expect
+about 95 minutes for the final tree, which is inside the two hours of CI
+but not measured. In the test step of that run the simulator of record's
+runs took 3,285 core-seconds, the Verilator runs 2,953 and the Verilator
+builds 2,974. The eight-core run above had the build options of this
+release except the last: a C++ file with a test coroutine of over 20,000
+lines now compiles at `-O0`, which cut those builds by a factor of two to
+three on two cores.
 
 ## Power
 
@@ -442,13 +447,15 @@ tool, so they stay outside CI.
   the group buffers, the arbiters, the trigger unit and the histogram,
   which keep the free clock. We did not trace the rise unit by unit,
   because release 1.0 has no per-unit idle figures.
-- `make ci` does not fit a two-core machine: by the job times of the
-  eight-core run it would take about four hours there, against the two
-  hours that CI allows, and on eight cores it took 68 minutes to the end
-  of coverage on a shared machine, against the half hour it aims at for
-  the whole run. The Verilator
-  builds (about 245 minutes of a core) and the 440 runs (210) are the
-  cost.
+- `make ci` on two cores took 83 minutes on the tree before the
+  coincidence tests were merged, on cores another run shared, and the
+  final tree is expected at about 95 minutes. That is inside the two hours
+  of CI but not well inside, and the final tree was not measured on two
+  cores. On eight cores the last run took 68 minutes to the end of
+  coverage on a shared machine, against the half hour it aims at. The
+  runs themselves now carry most of the cost. Sharing one build among the
+  eight-channel top-level benches would save about five minutes on two
+  cores.
 - "Every accepted hit leaves exactly once" is proved from the channel FIFO
   write to the merger's output in triggerless readout only, bounded at 20
   cycles (17 for the stream proof) at reduced sizes (a 16-entry buffer, a
