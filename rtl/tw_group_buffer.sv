@@ -449,9 +449,14 @@ module tw_group_buffer #(
       win_start_ptr_r[win_wr_slot] <= take_start_ptr;
       win_stop_r[win_wr_slot] <= take_stop_r;
     end
+
+    // A window taken already ended and the end pass of an earlier one can
+    // meet in one cycle, when the later window ends first. They write
+    // different slots, so both are made.
     if (take_valid_r && take_passed_r) begin
       win_stop_ptr_r[win_wr_slot] <= take_stop_ptr;
-    end else if (end_pass_r) begin
+    end
+    if (end_pass_r) begin
       win_stop_ptr_r[win_end_slot] <= wr_ptr_r;
     end
   end
@@ -870,18 +875,37 @@ module tw_group_buffer #(
   end
 
   // OUTPUT QUEUE
-  tw_pkg::grp_word_t               queue_mem  [QUEUE_DEPTH];
+  // The oldest word is mirrored in a register, so the merger decodes it from
+  // a flop rather than behind the read select. The word behind it is
+  // selected ahead, and the merger's pop only enables the load.
+  tw_pkg::grp_word_t               queue_mem                                     [QUEUE_DEPTH];
   logic              [QUEUE_W-1:0] queue_wr_r;
   logic              [QUEUE_W-1:0] queue_rd_r;
+  logic              [QUEUE_W-1:0] queue_behind;  // slot after the oldest
+  logic                            queue_more;  // a word waits behind the oldest
+  tw_pkg::grp_word_t               word_r;
+  tw_pkg::grp_word_t               word_nxt;
+  logic                            word_load;
   logic                            pop;
 
   assign o_word_valid = (queue_count_r != '0);
-  assign o_word = queue_mem[queue_rd_r];
+  assign o_word = word_r;
   assign pop = o_word_valid && i_word_ready;
+
+  assign queue_behind = (queue_rd_r == QUEUE_W'(QUEUE_DEPTH - 1)) ? '0 : queue_rd_r + 1'b1;
+  assign queue_more = queue_count_r > (QUEUE_W + 1)'(1);
+  assign word_nxt = queue_more ? queue_mem[queue_behind] : push_word;
+  assign word_load = o_word_valid ? pop && (queue_more || push) : push;
 
   always_ff @(posedge i_clk) begin
     if (push) begin
       queue_mem[queue_wr_r] <= push_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_load) begin
+      word_r <= word_nxt;
     end
   end
 
@@ -985,6 +1009,9 @@ module tw_group_buffer #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push && !pop |-> queue_count_r < (QUEUE_W + 1)'(QUEUE_DEPTH));
 
+  a_word_mirrors_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_valid |-> word_r == queue_mem[queue_rd_r]);
+
   a_word_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_word_valid && !i_word_ready |=> o_word_valid && $stable(
@@ -1003,6 +1030,10 @@ module tw_group_buffer #(
   a_window_scan_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r != STATE_WAIT) && (req_r.kind == SCAN_WINDOW) |-> window_held);
+
+  a_stop_writes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_valid_r && take_passed_r && end_pass_r |-> win_wr_slot != win_end_slot);
 
   a_window_end_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

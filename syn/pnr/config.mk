@@ -50,7 +50,9 @@ export PRE_DETAIL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/cover_regfiles.tcl
 # The reset is left untimed until the placed netlist has buffered it.
 export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/time_reset.tcl
 
-# Hold is repaired on global route wires, and the extracted wires of the
-# routed layout took 4 ps of it back at the fast corner, so repair keeps
-# 10 ps in hand. The padding costs setup on the APB inputs at the slow corner.
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired on global route wires with 50 ps in hand. The extracted
+# tree reaches the output registers up to 37 ps earlier than the estimate at
+# the fast corner, while io_clk is ideal and stays put, so with 10 ps in hand
+# the outputs ended up to 14 ps short of hold. Between registers the
+# extracted wires took back at most 9 ps.
+export HOLD_SLACK_MARGIN = 50
