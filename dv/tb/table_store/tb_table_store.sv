@@ -266,12 +266,12 @@ module tb_table_store #(
     return r;
   endfunction
 
-  // Records stay offered through reset, so the first cycle after reset
-  // finds one waiting.
+  // Every group offers a record and takes its buffer's ready through reset,
+  // so each one is accessed in the first cycle after every reset.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_source
     always @(posedge clk) begin
       if (!rec_valid[g] || rec_ready[g]) begin
-        if ((traffic_on || sweep_on) && ($urandom % 100 < rec_pct) &&
+        if ((traffic_on || sweep_on) && (!rst_n || $urandom % 100 < rec_pct) &&
             (!sweep_on || sweep_index[g] < GROUP_CHANNELS * NUM_CODES)) begin
           rec[g] <= make_record(g);
           rec_valid[g] <= 1'b1;
@@ -280,7 +280,7 @@ module tb_table_store #(
           rec_valid[g] <= 1'b0;
         end
       end
-      buf_ready[g] <= ($urandom % 100 < ready_pct);
+      buf_ready[g] <= !rst_n || ($urandom % 100 < ready_pct);
     end
   end
 
@@ -571,7 +571,7 @@ module tb_table_store #(
       in_flight[g].push_back(rec[g]);
       wait_first[g].push_back(rec[g]);
       tot_accepted[g] = (rec[g].rec.edge_type == EDGE_TOT);
-      if (!rst_n_before) first_cycle_accepts++;
+      if (!rst_n_before && resets_done > 0) first_cycle_accepts++;
     end
   endtask
 
@@ -645,7 +645,9 @@ module tb_table_store #(
     if (swap_burst_reads < min_swap_reads) fail("too few reads of a channel in its swap cycle");
     if (invalidates_done < min_invalidates) fail("too few invalidates");
     if (resets_done < resets) fail("resets not all applied");
-    if (resets > 0 && first_cycle_accepts == 0) fail("no access in the first cycle after reset");
+    if (first_cycle_accepts != resets_done * NUM_GROUPS)
+      fail($sformatf("%0d accesses in the first cycle after %0d resets, one per group expected",
+                     first_cycle_accepts, resets_done));
     if (bypass_pct > 0 && hits_bypass == 0) fail("no bypass hit");
     if (!sweep && engine_delay > 0 && raw_before_swap == 0)
       fail("no raw hit before the first swap");
