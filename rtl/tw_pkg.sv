@@ -111,6 +111,12 @@ package tw_pkg;
     CAL_BUILD   = 2'd3
   } cal_state_e;
 
+  // Time-walk selection of a hit, taken in its cycle e
+  typedef struct packed {
+    logic walk;  // MODE.walk
+    logic bank;  // MODE.walk_bank
+  } walk_sel_t;
+
   // ACTIVE CONFIGURATION
   typedef struct packed {
     logic [NUM_CHANNELS_MAX-1:0] ch_en;
@@ -126,6 +132,7 @@ package tw_pkg;
     logic [15:0] cal_timeout;
     logic idle_gate;
     logic [15:0] idle_cycles;
+    walk_sel_t walk;
   } cfg_t;
 
   // Front-end configuration, one per channel, carried with the snapshot
@@ -136,6 +143,7 @@ package tw_pkg;
     logic bypass;
     logic [TOT_CYC_W-1:0] tot_max;
     logic [CODE_W-1:0] tdl_span;
+    walk_sel_t walk;
   } fe_cfg_t;
 
   // ENCODER OUTPUT
@@ -162,6 +170,7 @@ package tw_pkg;
     logic tot_ovf;
     logic bypass;
     res_e res;  // resolution the codes were captured at
+    walk_sel_t walk;
   } fe_rec_t;
 
   typedef struct packed {
@@ -183,12 +192,18 @@ package tw_pkg;
     hit_flags_t flags;
     logic [FINE_W-1:0] fine;
     logic [WIDTH_W-1:0] width;
+    walk_sel_t walk;
   } conv_hit_t;
 
-  // Group buffer entry, exactly one 64-bit RAM word
+  // Group buffer entry, exactly one 64-bit RAM word. It holds the channel
+  // within its group, which leaves room for the walk selection.
+  localparam int GROUP_CHAN_W = 3;
+
   typedef struct packed {
     logic [BUF_STAMP_W-1:0] stamp;
-    logic [CHAN_W-1:0] channel;
+    logic spare;  // written as zero
+    logic [GROUP_CHAN_W-1:0] channel;
+    walk_sel_t walk;
     edge_e edge_type;
     hit_flags_t flags;
     logic [FINE_W-1:0] fine;
@@ -205,6 +220,7 @@ package tw_pkg;
     logic [CYCLE_W-1:0] coarse;
     logic [FINE_W-1:0] fine;
     logic [WIDTH_W-1:0] width;
+    walk_sel_t walk;
   } grp_word_t;
 
   // TRIGGERED READOUT
@@ -270,7 +286,9 @@ package tw_pkg;
     logic [CHAN_W-1:0] channel;
     edge_e edge_type;
     hit_flags_t flags;
-    logic [2:0] zero;
+    logic walk;  // corrected for time walk
+    logic before_start;  // BEFORE: corrected time lies before the frame or window start
+    logic zero;
     logic [CYCLE_W-1:0] coarse;
     logic [FINE_W-1:0] fine;
     logic [23:0] width;
@@ -317,7 +335,9 @@ package tw_pkg;
     word.channel = hit.channel;
     word.edge_type = hit.edge_type;
     word.flags = hit.flags;
-    word.zero = '0;
+    word.walk = 1'b0;
+    word.before_start = 1'b0;
+    word.zero = 1'b0;
     word.coarse = hit.coarse;
     word.fine = hit.fine;
     word.width = {{(24 - WIDTH_W) {1'b0}}, hit.width};
@@ -335,6 +355,31 @@ package tw_pkg;
     word.number = number;
     return word;
   endfunction
+
+  // TIME-WALK CORRECTION
+  localparam int WALK_BANKS = 2;
+  localparam int WALK_SEGMENTS = 32;  // table words per channel
+  localparam int WALK_SEGMENT_W = 5;
+  localparam int WALK_RESIDUAL_W = 8;
+  localparam int WALK_OFFSET_W = 12;
+  localparam int WALK_SLOPE_W = 13;  // two's complement, change across a segment
+  localparam int WALK_BASE_W = WIDTH_W;
+  localparam int WALK_SHIFT_W = 5;
+  localparam int WALK_SHIFT_MIN = 8;
+  localparam int WALK_SHIFT_MAX = 20;
+  localparam int WALK_LATENCY = 5;  // input word to output register
+
+  // Table word, one segment of one channel
+  typedef struct packed {
+    logic [WALK_SLOPE_W-1:0]  slope;
+    logic [WALK_OFFSET_W-1:0] offset;
+  } walk_seg_t;
+
+  // WALK_CTRL of one bank
+  typedef struct packed {
+    logic [WALK_BASE_W-1:0]  base;
+    logic [WALK_SHIFT_W-1:0] shift;
+  } walk_ctrl_t;
 
   // COINCIDENCE TRIGGER
   localparam int NUM_PAIRS = 32;

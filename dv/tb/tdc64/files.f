@@ -3,6 +3,8 @@
 -f rtl/tw_tdc.f
 dv/models/fakeram7_128x64.sv
 dv/models/fakeregfile_128x64.sv
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeram7_256x32.sv
 dv/env/tw_apb_if.sv
 dv/env/tw_axis_if.sv
 dv/env/tw_tdc_harness.sv
@@ -15,4 +17,5 @@ dv/tb/tdc64/tdc64_tests.sv
 dv/tb/tdc_trig/tdc_trig_tests.sv
 dv/tb/tdc_power/tdc_power_tests.sv
 dv/tb/tdc_coinc/tdc_coinc_tests.sv
+dv/tb/tdc_walk/tdc_walk_tests.sv
 dv/tb/tdc64/tb_tdc64.sv
