@@ -1,8 +1,8 @@
 # MACRO SPINE
 # The macros stand in two columns back to back in the middle of the core, so
 # the I/O pins keep all four die edges. Every macro has its pins on one long
-# edge, on M4. The register files face west in R0 and the one-port RAMs east
-# in MY, so each pin edge looks onto standard cells across the channel that
+# edge, on M4. The west column faces west in R0 and the east column east in
+# MY, so each pin edge looks onto standard cells across the channel that
 # MACRO_ROWS_HALO_X keeps free of rows, and only the back edges, with the
 # register files' rails, face each other. No macro is mirrored about the x
 # axis, which would put its pins half a track off the M4 grid.
@@ -28,7 +28,9 @@ set column_gap 2.16            ;# between macros of a column
 # Macros are found by master and sorted by hierarchical name, so an unrelated
 # change of the netlist leaves every macro where it was. The table RAMs fill
 # the east column. Further one-port macros take the free space at the top of
-# the west column first, then of the east column.
+# the west column first, then of the east column. In the eight-channel build
+# these are the two time-walk banks (256 x 32). The first fills the last 42 um
+# of the west column exactly, so a taller macro there stops the script.
 set register_files {}
 set tables {}
 set spares {}
