@@ -55,6 +55,52 @@ def count_violations(path):
     return count
 
 
+# MACROS
+# The hook lists each macro as name, master, orientation, status and box.
+# Every macro must be fixed where the placement script put it and no two may
+# overlap. Only R0 and MY keep the pins of the kit's macros on the M4 tracks,
+# since a mirror about the x axis moves them half a track and a turn stands
+# them across the tracks.
+ORIENTATIONS = ("R0", "MY")
+FIXED = ("FIRM", "LOCKED")
+
+
+def read_macros(path):
+    macros = []
+    for number, line in enumerate(read_lines(path), 1):
+        words = line.split()
+        try:
+            box = tuple(float(word) for word in words[4:])
+        except ValueError:
+            box = ()
+        if len(words) != 8 or len(box) != 4:
+            fail(f"{path}:{number}: unparsed line: {line}")
+            continue
+        macros.append((words[0], words[1], words[2], words[3], box))
+    if path.is_file() and not macros:
+        fail(f"{path} lists no macro")
+    return macros
+
+
+def check_macros(macros):
+    shapes = {}
+    for name, master, orientation, status, box in macros:
+        shapes.setdefault(master, []).append(box)
+        if status not in FIXED:
+            fail(f"macro {name} is {status}, not fixed by the placement script")
+        if orientation not in ORIENTATIONS:
+            fail(f"macro {name} stands in {orientation}")
+    for index, (name, _, _, _, box) in enumerate(macros):
+        for other, _, _, _, other_box in macros[index + 1:]:
+            if box[0] < other_box[2] and other_box[0] < box[2] \
+                    and box[1] < other_box[3] and other_box[1] < box[3]:
+                fail(f"macros {name} and {other} overlap")
+    for master, boxes in sorted(shapes.items()):
+        width = boxes[0][2] - boxes[0][0]
+        height = boxes[0][3] - boxes[0][1]
+        print(f"macros {master} {len(boxes)} of {width:.2f} x {height:.2f} um")
+
+
 # FAILING PATHS
 # The summary format has a header, a rule and one line per path: start and
 # end, each followed by its kind or cell in parentheses, then the slack.
@@ -83,6 +129,7 @@ def main():
     slack, wiring = read_summary(reports / "6_signoff.rpt")
     router_drc = count_violations(reports / "5_route_drc.rpt")
     final_drc = count_violations(reports / "6_drc.rpt")
+    macros = read_macros(reports / "6_macros.rpt")
 
     # FIGURES
     metrics = {}
@@ -106,6 +153,7 @@ def main():
             fail(f"{metrics_file}: no {key}")
 
     # VERDICTS
+    check_macros(macros)
     for kind in ("setup_slack", "hold_slack"):
         for corner in CORNERS:
             value = slack.get((kind, corner))

@@ -23,3 +23,21 @@ foreach corner $::env(CORNERS) {
     -endpoint_path_count 1 -format summary > $::env(REPORTS_DIR)/6_failing_hold_$corner.rpt
 }
 report_failing_paths -format tsv -file $::env(REPORTS_DIR)/6_failing_registers.tsv
+
+# MACROS
+# One line a macro: name, master, orientation, placement status and box in um.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set macros [open $::env(REPORTS_DIR)/6_macros.rpt w]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock]} {
+    continue
+  }
+  set box [$inst getBBox]
+  puts $macros [format "%s %s %s %s %.3f %.3f %.3f %.3f" [$inst getName] [$master getName] \
+    [$inst getOrient] [$inst getPlacementStatus] [expr {[$box xMin] / double($dbu)}] \
+    [expr {[$box yMin] / double($dbu)}] [expr {[$box xMax] / double($dbu)}] \
+    [expr {[$box yMax] / double($dbu)}]]
+}
+close $macros
