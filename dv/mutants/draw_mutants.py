@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Usage: dv/mutants/draw_mutants.py TABLE [--count N] [--files GLOB ...] [--dry-run]"""
+"""Usage: dv/mutants/draw_mutants.py TABLE [--count N] [--files GLOB ...] [--changed-since COMMIT] [--dry-run]"""
 
 import argparse
 import fnmatch
@@ -110,7 +110,23 @@ def apply(operator, text):
     return code[: match.start()] + match.expand(replacement) + code[match.end():] + text[len(code):]
 
 
-def candidates(operators, taken, files):
+def added_lines(commit, name):
+    # Lines of the work tree that are new or changed against the commit. A
+    # file that the commit lacks is new as a whole.
+    known = subprocess.run(["git", "-C", str(ROOT), "cat-file", "-e", f"{commit}:{name}"],
+                           capture_output=True).returncode == 0
+    if not known:
+        return None
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", commit, "--", name],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(operators, taken, files, since=None):
     found = []
     for path in sorted((ROOT / "rtl").glob("tw_*.sv")):
         name = str(path.relative_to(ROOT))
@@ -118,11 +134,14 @@ def candidates(operators, taken, files):
             continue
         if name in EXCLUDED_FILES or re.search(r"^\s*package\b", path.read_text(), re.M):
             continue
+        changed = added_lines(since, name) if since else None
         in_assertions = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if ASSERTION_SECTION.match(text):
                 in_assertions = True
             if in_assertions or (name, str(number)) in taken:
+                continue
+            if changed is not None and number not in changed:
                 continue
             if SKIPPED_LINE.match(text) or DECLARATION.match(text) or ENUM_ITEM.match(text) or ASSERTION.search(text):
                 continue
@@ -162,6 +181,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--files", nargs="+", default=["rtl/tw_*.sv"],
                         help="draw only from these files, for a unit's share when it joins")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only from lines added or changed since this commit")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -171,7 +192,7 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
     operators = read_operators()
     tests = read_tests()
-    found = candidates(operators, taken, args.files)
+    found = candidates(operators, taken, args.files, args.changed_since)
     control = [item for item in found if item[3] == "control"]
     data = [item for item in found if item[3] == "data"]
 
