@@ -890,6 +890,53 @@ module tdc_walk_tests #(
     done();
   endtask
 
+  // W1 in triggered readout while triggers keep coming. The stream stalls
+  // from shortly before the switch's boundary plus 8192 cycles until after
+  // it, so events wait in the trigger queue and it never drains. The old
+  // bank must then read free as soon as the event of the first trigger from
+  // boundary + 8192 has left, which the header monitor tells the model.
+  task automatic test_switch_triggered();
+    localparam int LATENCY = 1500;
+    localparam int LATENCY_SPAN = 8192;  // TRIG_LAT_MAX + 1
+    longint start;
+    longint switch_boundary;
+    longint triggers[$];
+    longint cycle;
+    longint freed;
+    env.board.expect_no_loss = 1'b0;
+    env.stream.frame_gaps = 1'b1;
+    write_reg(TRIG_LAT, 32'(LATENCY));
+    write_reg(TRIG_WIN, 32'd600);
+    configure(ALL_CHANNELS, EDGES_TOT, 1'b1, 1'b0, 1'b1);
+    start = next_boundary();
+    env.wait_count(start + 100);
+    set_mode(EDGES_TOT, 1'b1, 1'b1, 1'b1);
+    switch_boundary = next_boundary();
+    poisson(ALL_CHANNELS, switch_boundary + 50, switch_boundary + 3 * FRAME, 2.0, 600.0, 8000.0);
+
+    // Gaps of at most 300 cycles, so a trigger waits in every stalled stretch
+    cycle = switch_boundary + LATENCY + 100;
+    while (cycle < switch_boundary + 3 * FRAME) begin
+      triggers.push_back(cycle);
+      cycle += $urandom_range(300, 100);
+    end
+    trigger_train(triggers);
+    env.wait_count(switch_boundary + LATENCY_SPAN - 300);
+    env.sink.stall(1800);
+    wait_bank_free(0, 2 * FRAME);
+    freed = env.count;
+    checks++;
+    if (freed >= triggers[$]) env.fail($sformatf("bank 0 read free at %0d, after the last trigger", freed));
+    env.wait_count(triggers[$] + 100);
+    wait_events(4 * FRAME);
+    checks++;
+    if (env.model.walk_free_from[0] < switch_boundary) env.fail("no freeing event header seen");
+    finish_events(1'b0);
+    $display("RESULT freed=%0d switch=%0d free_from=%0d", freed, switch_boundary,
+             env.model.walk_free_from[0]);
+    done();
+  endtask
+
   // W3: reads and writes of the free bank during TOT traffic with tready
   // toggling and long stalls that fill the stream
   task automatic host_loop(int bank, longint stop);
@@ -1358,6 +1405,7 @@ module tdc_walk_tests #(
       "untouched": test_untouched();
       "overlap": test_overlap();
       "bank_switch": test_bank_switch();
+      "switch_triggered": test_switch_triggered();
       "host_traffic": test_host_traffic();
       "pslverr": test_pslverr();
       "reset_access": test_reset_access();
