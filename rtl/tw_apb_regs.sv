@@ -243,15 +243,20 @@ module tw_apb_regs #(
   logic walk_read_issue;
   logic walk_read_wait_r;
 
-  // The bank state of the setup cycle decides a time-walk access, so a read
-  // keeps that decision through its wait states.
-  always_comb begin
-    walk_error = (access_sel == SEL_WALK_DATA && walk_data_refused)
-        || (i_pwrite && access_sel == SEL_WALK_CTRL0 && i_walk_busy[0])
-        || (i_pwrite && access_sel == SEL_WALK_CTRL1 && i_walk_busy[1]);
-  end
+  logic [ADDR_W-1:0] word_address;
 
-  assign access_sel = decode({i_paddr[ADDR_W-1:WORD_LSB], WORD_LSB'(0)});
+  assign word_address = {i_paddr[ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  assign access_sel = decode(word_address);
+
+  // The bank state of the setup cycle decides a time-walk access, so a read
+  // keeps that decision through its wait states. The busy test takes its own
+  // address matches rather than the decoded select, to stay off the decode's
+  // path into sel_r and pslverr_r.
+  always_comb begin
+    walk_error = (word_address == ADDR_WALK_DATA && walk_data_refused)
+        || (i_pwrite && word_address == ADDR_WALK_CTRL0 && i_walk_busy[0])
+        || (i_pwrite && word_address == ADDR_WALK_CTRL1 && i_walk_busy[1]);
+  end
 
   always_comb begin
     logic [LOST_INDEX_W-1:0] lost_index;
