@@ -261,8 +261,16 @@ module tw_apb_regs #(
         || (i_pwrite && read_only(access_sel)) || (i_penable ? walk_error_r : walk_error);
   end
 
+  // A setup cycle in reset is decided as the clearing pass that follows it
+  // would decide it, because the bank state is not valid in reset and the
+  // access phase can come after reset ends.
+  logic walk_error_in_reset;
+
+  assign walk_error_in_reset = (access_sel == SEL_WALK_DATA)
+      || (i_pwrite && (access_sel == SEL_WALK_CTRL0 || access_sel == SEL_WALK_CTRL1));
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) walk_error_r <= 1'b0;
+    if (!i_rst_n) walk_error_r <= walk_error_in_reset;
     else if (i_psel && !i_penable) walk_error_r <= walk_error;
   end
 
