@@ -36,6 +36,8 @@ module tw_formal_event (
   logic grp_ready;
   logic word_valid;
   logic [WORD_W-1:0] word;
+  walk_sel_t word_walk;
+  logic emit_events;
 
   tw_frame_merger #(
       .NUM_GROUPS  (1),
@@ -49,7 +51,9 @@ module tw_formal_event (
       .o_grp_ready       (grp_ready),
       .o_word_valid      (word_valid),
       .o_word            (word),
+      .o_word_walk       (word_walk),
       .i_word_ready      (i_word_ready),
+      .o_emit_events     (emit_events),
       .o_drain_lost      (drain_lost),
       .i_close_item_valid(i_item_valid),
       .i_close_item      (i_item),
@@ -58,6 +62,11 @@ module tw_formal_event (
       .i_emit_item       ('0),
       .o_emit_item_pop   ()
   );
+
+  // The walk selection and the readout flag only feed the time-walk unit,
+  // which these proofs leave out.
+  logic merger_unused;
+  assign merger_unused = ^{word_walk, emit_events};
 
   // READOUT MODE SEEN AT THE QUEUE
   logic  in_events_r;

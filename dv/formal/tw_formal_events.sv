@@ -154,6 +154,8 @@ module tw_formal_events #(
   logic [CHANNELS-1:0][LOST_W-1:0] lost_inc;
   logic word_valid;
   logic [WORD_W-1:0] word;
+  walk_sel_t word_walk;
+  logic emit_events;
   logic [CHANNELS-1:0] drain_lost;
   fe_cfg_t fe_cfg;
 
@@ -224,7 +226,9 @@ module tw_formal_events #(
       .o_grp_ready       (grp_ready),
       .o_word_valid      (word_valid),
       .o_word            (word),
+      .o_word_walk       (word_walk),
       .i_word_ready      (i_word_ready),
+      .o_emit_events     (emit_events),
       .o_drain_lost      (drain_lost),
       .i_close_item_valid(item_valid_r[1]),
       .i_close_item      (item_r[1]),
@@ -233,6 +237,11 @@ module tw_formal_events #(
       .i_emit_item       (item_r[2]),
       .o_emit_item_pop   (item_pop[2])
   );
+
+  // The walk selection and the readout flag only feed the time-walk unit,
+  // which these proofs leave out.
+  logic merger_unused;
+  assign merger_unused = ^{word_walk, emit_events};
 
   // FIFO WRITE PORTS
   // The proof script cuts the assembler's outputs, so the records written

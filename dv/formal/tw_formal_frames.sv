@@ -47,6 +47,8 @@ module tw_formal_frames #(
   logic [CHANNELS-1:0][LOST_W-1:0] lost_inc;
   logic word_valid;
   logic [WORD_W-1:0] word;
+  walk_sel_t word_walk;
+  logic emit_events;
   logic [CHANNELS-1:0] drain_lost;
   fe_cfg_t fe_cfg;
 
@@ -111,7 +113,9 @@ module tw_formal_frames #(
       .o_grp_ready       (grp_ready),
       .o_word_valid      (word_valid),
       .o_word            (word),
+      .o_word_walk       (word_walk),
       .i_word_ready      (i_word_ready),
+      .o_emit_events     (emit_events),
       .o_drain_lost      (drain_lost),
       .i_close_item_valid(1'b0),
       .i_close_item      ('0),
@@ -120,6 +124,11 @@ module tw_formal_frames #(
       .i_emit_item       ('0),
       .o_emit_item_pop   ()
   );
+
+  // The walk selection and the readout flag only feed the time-walk unit,
+  // which these proofs leave out.
+  logic merger_unused;
+  assign merger_unused = ^{word_walk, emit_events};
 
   // FIFO WRITE PORTS
   // The proof script cuts the assembler's outputs, so the records written
