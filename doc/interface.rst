@@ -859,7 +859,8 @@ Host access
      - PSLVERR, as for every read-only register
 
 The state that decides busy is the one of the access's setup cycle (the
-cycle before its first access cycle). WALK_ADDR steps on at the end of the
+cycle before its first access cycle). An access whose setup cycle lies in
+reset is decided as in the clearing pass that follows. WALK_ADDR steps on at the end of the
 access: the segment field counts up, and from segment 31 it goes to
 segment 0 of the next channel, and from channel NUM_CHANNELS - 1 to
 channel 0. The bank bit does not change. A WALK_DATA read that succeeds has
