@@ -10,3 +10,4 @@ dv/formal/tw_frames_checker.sv
 dv/formal/tw_events_checker.sv
 dv/formal/tw_checker_binds.sv
 dv/formal/tw_coinc_checker.sv
+dv/formal/tw_walk_bank_checker.sv

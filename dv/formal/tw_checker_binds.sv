@@ -218,3 +218,26 @@ bind tw_coinc tw_coinc_checker #(
     .o_found  (o_found),
     .o_coinc  (o_coinc)
 );
+
+bind tw_tdc tw_walk_bank_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_walk_bank_checker (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_count      (count),
+    .i_bank       (cfg.walk.bank),
+    .i_busy       (walk_busy),
+    .i_clearing   (walk_clearing),
+    .i_next_number(next_number),
+    .i_queue_empty(queue_empty),
+    .i_emit_events(emit_events),
+    .i_word_valid (merge_valid),
+    .i_word       (merge_word),
+    .i_word_walk  (merge_walk.walk),
+    .i_word_bank  (merge_walk.bank),
+    .i_word_ready (merge_ready),
+    .i_hit_read   (u_walk.hit_read),
+    .i_host_en    (walk_host_en),
+    .i_host_we    (walk_host_we),
+    .i_walk_ctrl  (walk_ctrl)
+);
