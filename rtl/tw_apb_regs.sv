@@ -271,8 +271,8 @@ module tw_apb_regs #(
   // access phase can come after reset ends.
   logic walk_error_in_reset;
 
-  assign walk_error_in_reset = (access_sel == SEL_WALK_DATA)
-      || (i_pwrite && (access_sel == SEL_WALK_CTRL0 || access_sel == SEL_WALK_CTRL1));
+  assign walk_error_in_reset = (word_address == ADDR_WALK_DATA)
+      || (i_pwrite && (word_address == ADDR_WALK_CTRL0 || word_address == ADDR_WALK_CTRL1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) walk_error_r <= walk_error_in_reset;
