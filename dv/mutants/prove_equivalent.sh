@@ -55,6 +55,12 @@ strip "$work/mutated.sv" "$work/src/${unit}_mutant.sv"
 if [ "$context" != "$unit" ]; then
   sed -e "s/\b$context\b/${context}_mutant/g" -e "s/\b$unit\b/${unit}_mutant/g" \
     "$here/$context.sv" >"$work/src/${context}_mutant.sv"
+  # Only the context and the unit are renamed, so a context that reaches the
+  # unit through another module would compare the original with itself.
+  if ! grep -q "^ *${unit}_mutant\b" "$work/src/${context}_mutant.sv"; then
+    echo "$context does not instantiate $unit itself"
+    exit 1
+  fi
 fi
 
 packages="$work/src/tw_pkg.sv $work/src/tw_reg_pkg.sv"
