@@ -437,7 +437,8 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - walk random and resets (bank switches with hits of both banks in
        the pipeline); tdc_regs walk_regs (both banks busy after the switch,
        the old bank free after the first frame header, PSLVERR on the busy
-       bank)
+       bank); walk_bank proof (busy state and host accesses against the
+       busy rule)
    * - W2
      - Past the last segment the residual would be 256, which a 9-bit
        signed operand cannot hold. With o = 500 and m = +100 the
@@ -464,7 +465,7 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - walk host_busy and stalls (host reads and writes of the free bank
        at full rate with ready toggling, the bank output overwritten
        during a stall); the unit's assertion that no hit read meets a host
-       access
+       access; walk_bank proof (no hit read meets a host access)
    * - W4
      - The last stage holds o + (m r)/256 with the clamp and then f - c
        with its borrow, two dependent carry chains of about 1.9 to 2.0 ns
@@ -485,4 +486,5 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        ends at once with PSLVERR, and WALK_STAT shows the pass.
      - walk host_busy (no stream cycle taken by host accesses); tdc_regs
        walk_regs (accesses during the clearing pass refused at once, the
-       wait states of every access timed)
+       wait states of every access timed); walk_bank proof (no host access
+       during the clearing pass, also one set up in reset)

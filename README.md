@@ -123,7 +123,8 @@ The test command is `make ci`. It runs lint (Verilator and slang on the
 three builds), every testbench in the simulator of record and in Verilator,
 the elaboration check of synthesis, the coverage target over the Verilator
 runs, the proofs and the mutant table. A run listed in a testbench's
-`known_failing.txt` fails on a known issue below; none is listed today.
+`known_failing.txt` fails on a known issue below. The `tdc_walk` runs and
+`tdc_regs` walk_regs are listed today, for the bank switch issue.
 `.ci/run` installs what is missing and calls `make ci`. The tests, builds
 and runs share the cores through one scheduler that starts the longest
 paths first and never runs more jobs than cores (`JOBS`, by default the
@@ -326,7 +327,7 @@ of which the layout took 8 and the equivalence check 7.
 | Line coverage of the RTL | at least 90% | 96.2% (2,340 of 2,433 lines) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.5% (2,815 of 2,916 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
-| Proofs at the proof build's size | every one passes | 14 of 14 pass: 10 unbounded by induction (among them the table store's, the coincidence unit's, the stamp order of the edge assembler and the lost counts of both readouts), and the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
+| Proofs at the proof build's size | every one passes | 16 proofs, 14 pass: 11 unbounded by induction (among them the time-walk unit's, the table store's, the coincidence unit's, the stamp order of the edge assembler and the lost counts of both readouts), the frames span proof bounded at 20 cycles and both stream proofs at 17. `walk_bank` fails on the bank switch cycle, and `events_span` ran past its 600 s in its last step on a loaded machine (known issues) | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 56 rows: 50 killed, 5 proved equivalent, 1 waived | `make mutants` |
 | `make ci` on eight cores | half an hour | 47 minutes, every check passing | `.ci/run` |
 | `make ci` on two cores | well inside two hours | 105 minutes with the other six cores loaded, every check passing | `JOBS=2 taskset -c 0,1 .ci/run` |
@@ -508,6 +509,21 @@ tool.
   window or a wrap of the count. In the events proofs a queue model stands
   in for the trigger unit. `dv/formal/README.rst` gives each proof's
   assumptions and depth.
+- In the first cycle of the frame at whose boundary MODE.walk_bank
+  changes, the bank just left shows free in WALK_STAT and to the register
+  block, so a WALK_DATA write set up in that cycle reaches the bank while
+  hits that carry it can still be on their way. The `walk_bank` proof
+  fails on it, and `tw_walk_bank_checker` fails at every bank switch in
+  simulation, which the runs in `dv/tb/*/known_failing.txt` show.
+  `dv/formal/README.rst` gives the case and the change that closes it.
+- `events_span` ran past `FORMAL_TIMEOUT` (600 s of wall-clock time) in
+  its last step, in `make formal` and again alone, with the machine's load
+  average between 8 and 12, so it has no verdict on this tree. Its
+  proof time on an idle core is in `dv/formal/README.rst`.
+- The `walk_bank` proof assumes the readout's side of the busy rule: a
+  corrected hit reaches the time-walk unit only while its bank is in force
+  or not yet freed. Its simulation twin checks that in every two- and
+  eight-channel run.
 - The table order proof assumes that a build pass reads at most 2^N codes.
 - The coincidence proof covers the unit alone: the assembler's flag timing
   is checked by a simulation assertion and the trigger unit's stamp by the
