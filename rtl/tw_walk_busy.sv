@@ -112,7 +112,8 @@ module tw_walk_busy (
 
   always_comb begin
     for (int bank = 0; bank < WALK_BANKS; bank++) begin
-      o_busy[bank] = i_clearing || (i_bank == 1'(bank)) || (draining_r && (i_bank != 1'(bank)));
+      o_busy[bank] = i_clearing || (i_bank == 1'(bank))
+          || ((draining_r || switch_now) && (i_bank != 1'(bank)));
     end
   end
 

@@ -509,13 +509,6 @@ tool.
   window or a wrap of the count. In the events proofs a queue model stands
   in for the trigger unit. `dv/formal/README.rst` gives each proof's
   assumptions and depth.
-- In the first cycle of the frame at whose boundary MODE.walk_bank
-  changes, the bank just left shows free in WALK_STAT and to the register
-  block, so a WALK_DATA write set up in that cycle reaches the bank while
-  hits that carry it can still be on their way. The `walk_bank` proof
-  fails on it, and `tw_walk_bank_checker` fails at every bank switch in
-  simulation, which the runs in `dv/tb/*/known_failing.txt` show.
-  `dv/formal/README.rst` gives the case and the change that closes it.
 - `events_span` ran past `FORMAL_TIMEOUT` (600 s of wall-clock time) in
   its last step, in `make formal` and again alone, with the machine's load
   average between 8 and 12, so it has no verdict on this tree. Its
