@@ -28,6 +28,12 @@ class tw_ref_model;
   tw_walk_model walk;
   longint walk_free_from[2];  // see walk_bank_state
 
+  typedef struct {
+    longint after;  // first cycle after the transfer
+    logic [63:0] data;
+  } walk_sent_t;
+  walk_sent_t walk_sent[$];  // words of the epoch as transferred, see walk_bank_rule
+
   // TRIGGERS
   tw_trigger_event triggers[$];  // every trigger of every epoch
   longint trigger_count;  // triggers of the epoch, the next event number
@@ -79,6 +85,10 @@ class tw_ref_model;
     walk.reset(epoch);
     walk_free_from[0] = -1;
     walk_free_from[1] = -1;
+    walk_open_event = -1;
+    walk_sent.delete();
+    walk_rule_cache.delete();
+    walk_trailer_at.delete();
     written = reset_cfg.copy();
     schedule.delete();
     schedule_from.delete();
@@ -537,6 +547,210 @@ class tw_ref_model;
       return WALK_EITHER;
     end
     return clearing;
+  endfunction
+
+  // BANK RULE FROM THE STREAM
+  // Once the stream of an epoch is known, a bank's state in a cycle follows
+  // from the specification's rule alone. The bank left at B is busy while the
+  // unit cannot yet have taken in the first header that frees it (eight or
+  // more words ahead of it still wait, or it cannot exist yet) and the idle
+  // readout queue rule cannot have acted. It is free from the cycle after
+  // that header's transfer, or once the idle rule has surely acted. Between
+  // the two the specification allows either state.
+  localparam longint WALK_EVENT_GAP = 8192;  // a freeing event's trigger is at least B + this
+  localparam longint WALK_IDLE_FROM = 8208;  // the idle rule acts from B + this
+  localparam longint WALK_RELEASE = 4;  // cycles from a freeing event to a free bank
+  localparam int WALK_AHEAD = 8;  // words ahead of the header that keep the bank busy
+  localparam longint WALK_TRAILER_GAP = 16;  // last trailer to a free bank under the idle rule
+  localparam longint WALK_TAKEN = 8;  // a trigger is taken at the latest this long after t
+  localparam longint WALK_NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+
+  local longint walk_rule_cache[string];
+  local int walk_trailer_at[longint];  // trailer index by event number
+  local longint walk_open_event = -1;
+
+  function void walk_sent_add(longint after, logic [63:0] data);
+    walk_sent_t word;
+    word.after = after;
+    word.data = data;
+    walk_sent.push_back(word);
+    walk_rule_cache.delete();
+    if (data[63:62] == 2'b01) walk_open_event = data[61] ? longint'(data[39:0]) : -1;
+    if (data[63:62] == 2'b11 && walk_open_event >= 0) begin
+      walk_trailer_at[walk_open_event] = walk_sent.size() - 1;
+      walk_open_event = -1;
+    end
+  endfunction
+
+  // Words transferred before a cycle starts
+  local function int walk_sent_by(longint cycle);
+    int low = 0;
+    int high = walk_sent.size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (walk_sent[middle].after <= cycle) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  local function tw_trigger_event walk_trigger(longint number);
+    foreach (triggers[i]) begin
+      if (triggers[i].epoch == epoch && triggers[i].number == number) return triggers[i];
+    end
+    return null;
+  endfunction
+
+  // Index of the trailer of an event, -1 when it was not received
+  local function int walk_trailer_of(longint number);
+    return walk_trailer_at.exists(number) ? walk_trailer_at[number] : -1;
+  endfunction
+
+  // First header that frees the bank left at a boundary, -1 when none was received
+  local function int walk_freeing_header(longint left);
+    string key = $sformatf("header %0d", left);
+    int found = -1;
+    if (walk_rule_cache.exists(key)) return int'(walk_rule_cache[key]);
+    foreach (walk_sent[i]) begin
+      logic [63:0] data = walk_sent[i].data;
+      if (data[63:62] != 2'b01) continue;
+      if (!data[61] && longint'(data[39:0]) * FRAME_CYCLES >= left) found = i;
+      if (data[61]) begin
+        tw_trigger_event trigger = walk_trigger(longint'(data[39:0]));
+        if (trigger != null && trigger.cycle >= left + WALK_EVENT_GAP) found = i;
+      end
+      if (found >= 0) break;
+    end
+    walk_rule_cache[key] = found;
+    return found;
+  endfunction
+
+  // Earliest cycle in which the unit can take in a freeing header that was
+  // not received: the trigger of an event at least B + 8192, or the start of
+  // a frame at or after B in triggerless readout
+  local function longint walk_header_possible(longint left);
+    longint earliest = WALK_NEVER;
+    foreach (triggers[i]) begin
+      if (triggers[i].epoch == epoch && triggers[i].triggered &&
+          triggers[i].cycle >= left + WALK_EVENT_GAP && triggers[i].cycle < earliest) begin
+        earliest = triggers[i].cycle;
+      end
+    end
+    for (int i = 0; i < schedule.size(); i++) begin
+      longint from = schedule_from[i] < left ? left : schedule_from[i];
+      bit reaches = (i + 1 == schedule.size()) || schedule_from[i+1] > left;
+      if (reaches && !schedule[i].triggered && from < earliest) earliest = from;
+    end
+    return earliest;
+  endfunction
+
+  // Triggers of triggered readout with t at most a cycle, and the last
+  // trailer among their events; the trailer is -1 when one of them has none
+  local function void walk_taken(longint cycle, output int count, output int last_trailer);
+    count = 0;
+    last_trailer = -1;
+    foreach (triggers[i]) begin
+      int trailer;
+      if (triggers[i].epoch != epoch || !triggers[i].triggered || triggers[i].cycle > cycle) continue;
+      count++;
+      trailer = walk_trailer_of(triggers[i].number);
+      if (trailer < 0) begin
+        last_trailer = -1;
+        return;
+      end
+      if (trailer > last_trailer) last_trailer = trailer;
+    end
+  endfunction
+
+  // First cycle from B + 8208 in which the idle readout queue rule may act:
+  // the output may be in triggered readout, and fewer than eight words wait
+  // ahead of the last trailer of the triggers surely taken
+  local function longint walk_idle_possible(longint left);
+    string key = $sformatf("idle %0d", left);
+    longint cycle = left + WALK_IDLE_FROM;
+    longint last_after = walk_sent.size() > 0 ? walk_sent[$].after : 0;
+    bit ever_triggered = 1'b0;
+    if (walk_rule_cache.exists(key)) return walk_rule_cache[key];
+    foreach (schedule[i]) ever_triggered |= schedule[i].triggered;
+    if (!ever_triggered) begin
+      walk_rule_cache[key] = WALK_NEVER;
+      return WALK_NEVER;
+    end
+    for (; cycle <= last_after; cycle++) begin
+      int count;
+      int last_trailer;
+      walk_taken(cycle - WALK_TAKEN, count, last_trailer);
+      if (count == 0 || last_trailer < 0) break;
+      if (last_trailer - walk_sent_by(cycle) < WALK_AHEAD) break;
+    end
+    walk_rule_cache[key] = cycle;
+    return cycle;
+  endfunction
+
+  // First cycle from which the idle rule has surely freed the bank: the
+  // readout stays triggered from B on, every trigger up to that cycle has its
+  // event, and the last trailer left 16 cycles before
+  local function bit walk_idle_done(longint left, longint cycle);
+    int count;
+    int last_trailer;
+    if (cycle < left + WALK_IDLE_FROM + WALK_RELEASE) return 1'b0;
+    for (int i = 0; i < schedule.size(); i++) begin
+      bit overlaps = schedule_from[i] <= cycle &&
+          (i + 1 == schedule.size() || schedule_from[i+1] > left);
+      if (overlaps && !schedule[i].triggered) return 1'b0;
+    end
+    walk_taken(cycle, count, last_trailer);
+    if (count > 0 && last_trailer < 0) return 1'b0;
+    if (count > 0 && cycle < walk_sent[last_trailer].after + WALK_TRAILER_GAP) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The bank's state in a cycle by the rule, with the reason
+  function int walk_bank_rule(int bank, longint cycle, output string why);
+    longint clear_end = longint'(num_channels * tw_walk_model::SEGMENTS);
+    longint left;
+    int header;
+    int ahead;
+    longint possible;
+    longint idle;
+    if (cycle < clear_end) begin
+      why = "clearing pass";
+      return WALK_BUSY;
+    end
+    if (cfg_at(cycle).walk_bank == bank) begin
+      why = "bank in force";
+      return WALK_BUSY;
+    end
+    left = walk_left_at(bank, cycle);
+    if (left < 0) begin
+      why = "never in force";
+      return WALK_FREE;
+    end
+    header = walk_freeing_header(left);
+    if (header >= 0 && cycle >= walk_sent[header].after) begin
+      why = $sformatf("left at %0d, freeing header transferred before %0d", left,
+                      walk_sent[header].after);
+      return WALK_FREE;
+    end
+    if (walk_idle_done(left, cycle)) begin
+      why = $sformatf("left at %0d, readout queue idle from %0d", left, left + WALK_IDLE_FROM);
+      return WALK_FREE;
+    end
+    ahead = (header >= 0 ? header : walk_sent.size()) - walk_sent_by(cycle);
+    if (header >= 0) begin
+      logic [63:0] data = walk_sent[header].data;
+      possible = data[61] ? walk_trigger(longint'(data[39:0])).cycle :
+          longint'(data[39:0]) * FRAME_CYCLES;
+    end else begin
+      possible = walk_header_possible(left);
+    end
+    idle = walk_idle_possible(left);
+    why = $sformatf("left at %0d, %0d words wait ahead of the freeing header%s, %s", left, ahead,
+                    header >= 0 ? $sformatf(" (transferred before %0d)", walk_sent[header].after) :
+                    " (not received)", idle == WALK_NEVER ? "no idle readout queue" :
+                    $sformatf("idle readout queue possible from %0d", idle));
+    if ((ahead >= WALK_AHEAD || cycle < possible) && cycle < idle) return WALK_BUSY;
+    return WALK_EITHER;
   endfunction
 
 endclass

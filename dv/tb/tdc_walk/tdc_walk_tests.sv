@@ -51,11 +51,41 @@ module tdc_walk_tests #(
   int rising_slopes;
   int falling_slopes;
   int uncorrected_tot;
+  int borrows;  // corrected hits whose coarse field moved back inside the frame
   int edges_hit[64][SEGMENTS];  // corrected hits with r = 0, per channel and segment
   int inside_hit[64][SEGMENTS];
   int event_duplicates;  // corrected hits seen in two events
 
+  // BUSY STATES SEEN
+  // Every busy state the block showed, by PSLVERR in the setup cycle or by
+  // WALK_STAT in the first access cycle, is checked against the model's
+  // bank rule once the stream of the epoch is known.
+  typedef struct {
+    int bank;  // 2 for the clearing pass
+    longint cycle;
+    bit busy;
+    string what;
+    int rule;  // -1 until checked
+  } busy_seen_t;
+  busy_seen_t busy_seen[$];
+  int rule_busy;
+  int rule_free;
+  int rule_either;
+  int next_sent;  // next sink word to hand to the model
+
+  function automatic void see_busy(int bank, longint cycle, bit busy, string what);
+    busy_seen_t seen;
+    seen.bank = bank;
+    seen.cycle = cycle;
+    seen.busy = busy;
+    seen.what = what;
+    seen.rule = -1;
+    busy_seen.push_back(seen);
+  endfunction
+
   // BUS ACCESS
+  longint last_setup;
+
   // The swap monitor and the tests share the bus model, so every access
   // holds the lock. Returns the cycle of the setup phase and the wait states.
   task automatic transfer(input bit is_write, input logic [11:0] addr, input logic [31:0] wdata,
@@ -67,6 +97,7 @@ module tdc_walk_tests #(
     start = env.count;
     env.bfm.transfer(is_write, addr, wdata, 4'hF, rdata, slverr);
     setup = start + 1;
+    last_setup = setup;
     waits = int'(env.count - start) - 3;
     apb_lock.put();
   endtask
@@ -102,6 +133,17 @@ module tdc_walk_tests #(
     endcase
   endfunction
 
+  // The bank an access depends on, for the check against the rule
+  function automatic void see_access(bit is_write, logic [11:0] addr, longint setup, logic slverr,
+                                     string what);
+    if (slverr !== 1'b0 && slverr !== 1'b1) return;
+    if (addr == WALK_DATA && env.model.walk.addr_channel < NUM_CHANNELS) begin
+      see_busy(env.model.walk.addr_bank, setup, slverr, what);
+    end
+    if (is_write && addr == WALK_CTRL0) see_busy(0, setup, slverr, what);
+    if (is_write && addr == WALK_CTRL1) see_busy(1, setup, slverr, what);
+  endfunction
+
   function automatic void check_refusal(string what, int expected, logic slverr);
     accesses++;
     if (slverr === 1'b1) refused++;
@@ -119,6 +161,7 @@ module tdc_walk_tests #(
     int expected;
     transfer(1'b1, addr, data, unused, slverr, setup, waits);
     expected = expected_refusal(1'b1, addr, setup);
+    see_access(1'b1, addr, setup, slverr, $sformatf("write 0x%03h", addr));
     check_refusal($sformatf("cycle %0d: write 0x%03h %08h", setup, addr, data), expected, slverr);
     if (waits != 0) env.fail($sformatf("write 0x%03h: %0d wait states", addr, waits));
     if (slverr === 1'b0) env.model.apb_write(addr, data, 4'hF, env.count);
@@ -127,6 +170,9 @@ module tdc_walk_tests #(
   // WALK_STAT in the first access cycle, against the model's states
   function automatic void check_stat(logic [31:0] value, longint cycle);
     int clearing = env.model.walk_clearing(cycle);
+    see_busy(0, cycle, value[0], "WALK_STAT");
+    see_busy(1, cycle, value[1], "WALK_STAT");
+    see_busy(2, cycle, value[2], "WALK_STAT");
     for (int bank = 0; bank < 2; bank++) begin
       int state = env.model.walk_bank_state(bank, cycle);
       if (state != EITHER && value[bank] != (state == BUSY)) begin
@@ -149,6 +195,7 @@ module tdc_walk_tests #(
     logic [31:0] wanted;
     transfer(1'b0, addr, '0, data, slverr, setup, waits);
     expected = expected_refusal(1'b0, addr, setup);
+    see_access(1'b0, addr, setup, slverr, $sformatf("read 0x%03h", addr));
     check_refusal($sformatf("cycle %0d: read 0x%03h", setup, addr), expected, slverr);
     if (slverr !== 1'b0) begin
       if (waits != 1) env.fail($sformatf("refused read 0x%03h: %0d wait states", addr, waits));
@@ -167,6 +214,16 @@ module tdc_walk_tests #(
     checks++;
     if (data !== wanted) env.fail($sformatf("read 0x%03h: %08h, expected %08h", addr, data, wanted));
     if (addr == WALK_DATA) env.model.walk.data_read_accepted();
+  endtask
+
+  // A write whose setup phase falls in the given cycle
+  task automatic walk_write_in(longint setup, logic [11:0] addr, logic [31:0] data,
+                               output logic slverr);
+    env.wait_count(setup - 2);
+    walk_write(addr, data, slverr);
+    if (last_setup != setup) begin
+      env.fail($sformatf("write 0x%03h set up in cycle %0d, not %0d", addr, last_setup, setup));
+    end
   endtask
 
   // One write that must be accepted
@@ -210,41 +267,87 @@ module tdc_walk_tests #(
   endtask
 
   // FREEING HEADERS
-  // Once a header that frees a bank has been transferred, the model may
-  // expect the bank free: a frame header of number B / 4096 or later, or
-  // an event header whose trigger came at B + 8192 or later.
-  task automatic header_monitor();
-    int next_word = 0;
-    forever begin
-      @(negedge env.clk);
-      if (!env.rst_n) begin
-        next_word = env.sink.words.size();
-        continue;
-      end
-      while (next_word < env.sink.words.size()) begin
-        tw_axis_word_t word = env.sink.words[next_word];
-        longint cycle = longint'(word.cycle) - env.sink_offset;
-        next_word++;
-        if (word.data[63:62] != 2'b01) continue;
-        for (int bank = 0; bank < 2; bank++) begin
-          longint left = env.model.walk_left_at(bank, cycle);
-          bit frees = 1'b0;
-          if (left < 0 || env.model.walk_free_from[bank] >= left) continue;
-          if (!word.data[61]) frees = longint'(word.data[39:0]) * FRAME >= left;
-          else begin
-            foreach (env.model.triggers[i]) begin
-              if (env.model.triggers[i].epoch == env.model.epoch &&
-                  env.model.triggers[i].number == longint'(word.data[39:0]) &&
-                  env.model.triggers[i].cycle >= left + 8192) begin
-                frees = 1'b1;
-              end
+  // Every transferred word goes to the model for the bank rule. Once a
+  // header that frees a bank has been transferred, the online check may
+  // expect the bank free: a frame header of number B / 4096 or later, or an
+  // event header whose trigger came at B + 8192 or later.
+  function automatic void collect_sent();
+    while (next_sent < env.sink.words.size()) begin
+      tw_axis_word_t word = env.sink.words[next_sent];
+      longint cycle = longint'(word.cycle) - env.sink_offset;
+      next_sent++;
+      env.model.walk_sent_add(cycle, word.data);
+      if (word.data[63:62] != 2'b01) continue;
+      for (int bank = 0; bank < 2; bank++) begin
+        longint left = env.model.walk_left_at(bank, cycle);
+        bit frees = 1'b0;
+        if (left < 0 || env.model.walk_free_from[bank] >= left) continue;
+        if (!word.data[61]) frees = longint'(word.data[39:0]) * FRAME >= left;
+        else begin
+          foreach (env.model.triggers[i]) begin
+            if (env.model.triggers[i].epoch == env.model.epoch &&
+                env.model.triggers[i].number == longint'(word.data[39:0]) &&
+                env.model.triggers[i].cycle >= left + 8192) begin
+              frees = 1'b1;
             end
           end
-          if (frees) env.model.walk_free_from[bank] = cycle;
         end
+        if (frees) env.model.walk_free_from[bank] = cycle;
       end
     end
+  endfunction
+
+  task automatic header_monitor();
+    forever begin
+      @(negedge env.clk);
+      if (!env.rst_n) next_sent = env.sink.words.size();
+      else collect_sent();
+    end
   endtask
+
+  // Checks the busy states seen in this epoch against the model's rule
+  function automatic void check_busy_rule();
+    longint clear_end = longint'(NUM_CHANNELS * SEGMENTS);
+    if (env.rst_n) collect_sent();
+    foreach (busy_seen[i]) begin
+      string why;
+      if (busy_seen[i].rule >= 0) continue;
+      if (busy_seen[i].bank == 2) begin
+        busy_seen[i].rule = busy_seen[i].cycle < clear_end ? BUSY : FREE;
+        why = $sformatf("clearing pass to cycle %0d", clear_end - 1);
+      end else begin
+        busy_seen[i].rule = env.model.walk_bank_rule(busy_seen[i].bank, busy_seen[i].cycle, why);
+      end
+      checks++;
+      if (busy_seen[i].rule == EITHER) rule_either++;
+      else if (busy_seen[i].rule == BUSY) rule_busy++;
+      else rule_free++;
+      if (busy_seen[i].rule != EITHER && busy_seen[i].busy != (busy_seen[i].rule == BUSY)) begin
+        env.fail($sformatf("cycle %0d: %s shows %s %s, the rule says %s (%s)", busy_seen[i].cycle,
+                           busy_seen[i].what,
+                           busy_seen[i].bank == 2 ? "the clearing pass" :
+                           $sformatf("bank %0d", busy_seen[i].bank),
+                           busy_seen[i].busy ? "busy" : "free",
+                           busy_seen[i].rule == BUSY ? "busy" : "free", why));
+      end
+    end
+    $display("RESULT bank rule: %0d states busy by the rule, %0d free, %0d either", rule_busy,
+             rule_free, rule_either);
+  endfunction
+
+  // Cycles of a bank's states seen busy and free by the rule within a range
+  function automatic void rule_states(int bank, longint first, longint last, output longint last_busy,
+                                      output longint first_free);
+    last_busy = -1;
+    first_free = -1;
+    foreach (busy_seen[i]) begin
+      if (busy_seen[i].bank != bank || busy_seen[i].cycle < first || busy_seen[i].cycle > last) continue;
+      if (busy_seen[i].rule == BUSY && busy_seen[i].cycle > last_busy) last_busy = busy_seen[i].cycle;
+      if (busy_seen[i].rule == FREE && (first_free < 0 || busy_seen[i].cycle < first_free)) begin
+        first_free = busy_seen[i].cycle;
+      end
+    end
+  endfunction
 
   // CALIBRATION
   // Channels get tables from the code-density engine one at a time. Each
@@ -403,6 +506,7 @@ module tdc_walk_tests #(
       end
       corrected++;
       if (hit.got_sent[49]) befores++;
+      else if (int'(hit.got_word[35:24]) < hit.walk_c) borrows++;
       env.model.walk.classify(hit.epoch, hit.walk_bank, hit.channel, longint'(hit.got_sent[23:0]),
                               hit.cycle, segment, residual, slope_value, unclamped, below);
       if (below) below_base++;
@@ -457,9 +561,9 @@ module tdc_walk_tests #(
       if (trailer_sum != lost_sum) env.fail($sformatf("trailers count %0d lost hits, STAT_LOST %0d", trailer_sum, lost_sum));
     end
     $display(
-        "RESULT test=%s frames=%0d matched=%0d missing=%0d event_words=%0d corrected=%0d before=%0d below_base=%0d beyond=%0d clamp_high=%0d clamp_low=%0d rising=%0d falling=%0d uncorrected_tot=%0d stat_lost=%0d",
+        "RESULT test=%s frames=%0d matched=%0d missing=%0d event_words=%0d corrected=%0d before=%0d borrows=%0d below_base=%0d beyond=%0d clamp_high=%0d clamp_low=%0d rising=%0d falling=%0d uncorrected_tot=%0d stat_lost=%0d",
         test_name, env.stream.frames.size(), env.board.matched, env.board.missing,
-        env.board.event_matched, corrected, befores, below_base, beyond, clamped_high,
+        env.board.event_matched, corrected, befores, borrows, below_base, beyond, clamped_high,
         clamped_low, rising_slopes, falling_slopes, uncorrected_tot, lost_sum);
     $display("RESULT accesses=%0d refused=%0d refused_expected=%0d either=%0d checks=%0d", accesses,
              refused, refused_expected, either_accesses, checks);
@@ -467,6 +571,7 @@ module tdc_walk_tests #(
   endtask
 
   task automatic done();
+    check_busy_rule();
     $display("RESULT test=%s requirements and checks=%0d", test_name, checks);
     env.errors += cal.errors;
     env.conclude(test_name);
@@ -615,22 +720,34 @@ module tdc_walk_tests #(
   int event_befores;
 
   // Corrected words of the received events, and corrected hits that two
-  // events carry alike
+  // events carry. A copy is the same channel, corrected time and width in
+  // another event, with the time taken from the window start of each event.
   function automatic void count_event_words();
-    int seen[string];
+    int copies[string];
     foreach (env.stream.frames[f]) begin
       tw_frame frame = env.stream.frames[f];
+      longint first = -1;
       if (!frame.is_event || frame.epoch != env.stream.epoch) continue;
+      foreach (env.model.triggers[i]) begin
+        if (env.model.triggers[i].epoch == env.model.epoch &&
+            env.model.triggers[i].number == longint'(frame.number)) begin
+          first = env.model.triggers[i].first;
+        end
+      end
       foreach (frame.hits[h]) begin
         logic [63:0] word = frame.hits[h];
-        string key = $sformatf("%0d.%0d.%0d", word[61:56], word[35:24], word[23:0]);
+        longint cycle = first + (word[49] ? -1 : longint'(word[47:36]));
+        string key = $sformatf("%0d.%0d.%0d.%0d", word[61:56], cycle, word[35:24], word[23:0]);
         if (!word[50]) continue;
         event_corrected++;
         if (word[49]) event_befores++;
-        if (seen.exists(key)) begin
-          if (seen[key] == f - 1 || seen[key] < f) event_duplicates++;
+        if (first < 0) continue;
+        if (copies.exists(key)) begin
+          copies[key]++;
+          if (copies[key] == 2) event_duplicates++;
+        end else begin
+          copies[key] = 1;
         end
-        seen[key] = f;
       end
     end
     $display("RESULT event_corrected=%0d event_before=%0d duplicated=%0d", event_corrected,
@@ -731,15 +848,16 @@ module tdc_walk_tests #(
     wait_events(4 * FRAME);
     finish_events();
     require("BEFORE in frames", befores, 3);
+    require("borrows inside frames", borrows, 6);
     require("BEFORE in events", event_befores, 6);
-    require("corrected hits with c = 0", corrected, 18);
+    require("corrected frame hits", corrected, 18);
     done();
   endtask
 
   // Frame and event checks with the counts of corrected event words
   task automatic finish_events(bit lossless = 1'b1);
-    count_event_words();
     finish(lossless, 1'b1);
+    count_event_words();
   endtask
 
   // RAW, TOT_OVF, LEAD and LEAD_TRAIL words pass untouched with walk on,
@@ -887,6 +1005,22 @@ module tdc_walk_tests #(
     finish_events(1'b0);
     require("corrected event words", event_corrected, 50);
     require("accesses refused", refused, 2);
+
+    // Bank 1 is freed by the idle readout queue from B + 8208, at most four
+    // cycles later. WALK_STAT is polled about every four cycles, so the rule
+    // must have decided reads on both sides of that window.
+    begin
+      longint last_busy;
+      longint first_free;
+      check_busy_rule();
+      rule_states(1, switch_boundary, switch_boundary + 3 * FRAME, last_busy, first_free);
+      $display("RESULT bank 1 left at %0d: last read busy by the rule at %0d, first free at %0d",
+               switch_boundary, last_busy, first_free);
+      require("bank 1 busy by the rule within 16 cycles of B + 8208",
+              int'(last_busy >= switch_boundary + 8192));
+      require("bank 1 free by the rule within 16 cycles of B + 8212",
+              int'(first_free >= 0 && first_free <= switch_boundary + 8228));
+    end
     done();
   endtask
 
@@ -905,6 +1039,16 @@ module tdc_walk_tests #(
       end
       walk_read(bank ? WALK_CTRL1 : WALK_CTRL0, value, slverr);
       walk_read(WALK_STAT, value, slverr);
+
+      // The bank in force refuses, and its hits keep their words
+      if ($urandom_range(3) == 0) begin
+        walk_write_ok(WALK_ADDR, walk_addr_value(1 - bank, $urandom_range(NUM_CHANNELS - 1),
+                                                 $urandom_range(SEGMENTS - 1)));
+        walk_write(WALK_DATA, walk_data_value($urandom_range(4095), $urandom_range(4000) - 2000),
+                   slverr);
+        walk_read(WALK_DATA, value, slverr);
+        walk_write(bank ? WALK_CTRL0 : WALK_CTRL1, walk_ctrl_value($urandom_range(3000), 9), slverr);
+      end
     end
   endtask
 
@@ -933,11 +1077,13 @@ module tdc_walk_tests #(
     finish(1'b1);
     require("corrected hits", corrected, 200);
     require("host accesses", accesses, 300);
+    require("accesses to the bank in force refused", refused_expected, 30);
     done();
   endtask
 
   // Every PSLVERR case, and that nothing changes
   task automatic test_pslverr();
+    longint boundary;
     logic [31:0] value;
     logic slverr;
     logic [31:0] unused;
@@ -960,6 +1106,9 @@ module tdc_walk_tests #(
     if (NUM_CHANNELS < 64) begin
       walk_write(WALK_DATA, walk_data_value(9, 9), slverr);
       walk_read(WALK_DATA, value, slverr);
+      walk_read(WALK_ADDR, value, slverr);
+      walk_write_ok(WALK_ADDR, walk_addr_value(1, 63, 0));
+      walk_write(WALK_DATA, walk_data_value(9, 9), slverr);
       walk_read(WALK_ADDR, value, slverr);
     end
 
@@ -998,9 +1147,41 @@ module tdc_walk_tests #(
     walk_read(WALK_DATA, value, slverr);
     walk_write_ok(WALK_CTRL0, walk_ctrl_value(1, 8));
     walk_read(WALK_CTRL0, value, slverr);
+
+    // The refused write left its segment of bank 0 at zero
+    walk_write_ok(WALK_ADDR, walk_addr_value(0, 3, 7));
+    walk_read(WALK_DATA, value, slverr);
+
+    // WALK_ADDR wraps from the build's last word to channel 0
+    walk_write_ok(WALK_ADDR, walk_addr_value(0, NUM_CHANNELS - 1, 31));
+    walk_read(WALK_DATA, value, slverr);
+    walk_read(WALK_ADDR, value, slverr);
+
+    // Shift stored clamped from below
+    walk_write_ok(WALK_CTRL0, walk_ctrl_value(5, 3));
+    walk_read(WALK_CTRL0, value, slverr);
+
+    // The setup cycle decides: a write set up in the cycle before the
+    // boundary that puts its bank in force is taken, one set up in the
+    // boundary's own cycle is refused
+    env.wait_count(next_boundary() + 20);
+    set_mode(EDGES_LEAD, 1'b0, 1'b0);
+    boundary = next_boundary();
+    walk_write_in(boundary - 1, WALK_CTRL0, walk_ctrl_value(77, 9), slverr);
+    if (slverr !== 1'b0) env.fail("WALK_CTRL0 write set up before its bank's boundary refused");
+    walk_read(WALK_CTRL0, value, slverr);
+    env.wait_count(boundary + 20);
+    wait_bank_free(1, FRAME);
+    env.wait_count(next_boundary() + 20);
+    set_mode(EDGES_LEAD, 1'b0, 1'b1);
+    boundary = next_boundary();
+    walk_write_in(boundary, WALK_CTRL1, walk_ctrl_value(88, 10), slverr);
+    if (slverr !== 1'b1) env.fail("WALK_CTRL1 write set up in its bank's boundary cycle accepted");
+    walk_read(WALK_CTRL1, value, slverr);
     wait_frame(env.count / FRAME);
-    require("refused accesses", refused, NUM_CHANNELS < 64 ? 10 : 8);
-    require("refusals the model required", refused_expected, NUM_CHANNELS < 64 ? 10 : 8);
+    require("refused accesses", refused, NUM_CHANNELS < 64 ? 12 : 9);
+    require("refusals the model required", refused_expected, NUM_CHANNELS < 64 ? 11 : 8);
+    check_busy_rule();
     $display("RESULT test=%s accesses=%0d refused=%0d either=%0d checks=%0d", test_name, accesses,
              refused, either_accesses, checks);
     env.errors += env.board.errors;
@@ -1014,6 +1195,8 @@ module tdc_walk_tests #(
     logic [31:0] value;
     logic slverr;
     bit served = !is_write && addr == WALK_STAT;
+    check_busy_rule();
+    busy_seen.delete();
     env.enter_reset();
     repeat (8) @(negedge env.clk);
     apb_lock.get();
@@ -1083,6 +1266,7 @@ module tdc_walk_tests #(
     wait_bank_free(0, FRAME);
     read_bank_zero(0);
     require("refused accesses", refused, 5);
+    check_busy_rule();
     $display("RESULT test=%s accesses=%0d refused=%0d either=%0d checks=%0d", test_name, accesses,
              refused, either_accesses, checks);
     env.errors += env.board.errors;
@@ -1149,6 +1333,10 @@ module tdc_walk_tests #(
     write_reg(MODE, mode_value(1'b0, EDGES_TOT, 1'b0, 1'b0, 1'b1));
     env.wait_count(start + 4 * FRAME - 3);
     write_reg(APPLY, 32'd1);
+    if (env.count != start + 4 * FRAME) begin
+      env.fail($sformatf("APPLY completed before cycle %0d, not at the boundary %0d", env.count,
+                         start + 4 * FRAME));
+    end
     env.wait_count(start + 5 * FRAME + 100);
     set_mode(EDGES_TOT, 1'b1, 1'b0);
     wait_frame(start / FRAME + 8);
@@ -1346,6 +1534,7 @@ module tdc_walk_tests #(
     $fclose(file);
     $display("RESULT test=%s pairs=%0d corrected=%0d", test_name, written, corrected);
     require("measured pairs", written, 100);
+    check_busy_rule();
     $display("PYCHECK %s", out_file);
     env.conclude(test_name);
   endtask
