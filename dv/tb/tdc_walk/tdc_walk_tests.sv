@@ -1298,6 +1298,67 @@ module tdc_walk_tests #(
     done();
   endtask
 
+  // W5 from the stream: a stall builds a backlog in the middle of a frame,
+  // then the stream drains it with ready high, once alone and once while the
+  // free bank is reloaded. Words must leave back to back in both drains, so
+  // host writes that took stream cycles show as idle cycles in the second.
+  localparam int DRAIN_STALL = 900;  // cycles, about 100 words at 8 MHz a channel
+  localparam int DRAIN_SKIP = 8;  // cycles after the first word of the drain
+  localparam int DRAIN_WINDOW = 64;  // cycles counted, well inside the backlog
+
+  function automatic int drained_words(longint stall_from, output longint first);
+    int count = 0;
+    first = -1;
+    foreach (env.sink.words[i]) begin
+      longint after = longint'(env.sink.words[i].cycle) - env.sink_offset;
+      if (after <= stall_from + DRAIN_STALL / 2) continue;
+      if (first < 0) first = after;
+      if (after >= first + DRAIN_SKIP && after < first + DRAIN_SKIP + DRAIN_WINDOW) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic test_drain();
+    longint start;
+    int sent[2];
+    int writes = 0;  // table writes set up inside the second drain's window
+    env.board.expect_no_loss = 1'b1;
+    calibrate(64'h3, 2);
+    write_random_bank(1, 2000);
+    configure(ALL_CHANNELS, EDGES_TOT, 1'b1, 1'b1);
+    start = next_boundary();
+    poisson(ALL_CHANNELS, start + 50, start + 4 * FRAME, 8.0, 600.0, 5000.0);
+    env.wait_count(start + 50);
+    wait_bank_free(0, 2 * FRAME);
+    for (int pass = 0; pass < 2; pass++) begin
+      longint stall_from = start + (2 * pass + 1) * FRAME + 1200;
+      longint first;
+      env.wait_count(stall_from);
+      env.sink.stall(DRAIN_STALL);
+      if (pass == 1) begin
+        env.wait_count(stall_from + DRAIN_STALL - 100);
+        write_random_bank(0, 3000);
+      end
+      env.wait_count(stall_from + DRAIN_STALL + 400);
+      sent[pass] = drained_words(stall_from, first);
+      $display("RESULT drain %0d: %0d words in the %0d cycles from %0d", pass, sent[pass],
+               DRAIN_WINDOW, first + DRAIN_SKIP);
+      foreach (busy_seen[i]) begin
+        if (pass == 1 && busy_seen[i].bank == 0 && busy_seen[i].cycle >= first + DRAIN_SKIP &&
+            busy_seen[i].cycle < first + DRAIN_SKIP + DRAIN_WINDOW) begin
+          writes++;
+        end
+      end
+    end
+    wait_frame(start / FRAME + 5);
+    finish(1'b1);
+    require("corrected hits", corrected, 200);
+    require("words back to back in the drain alone", sent[0], DRAIN_WINDOW);
+    require("words back to back in the drain with host writes", sent[1], DRAIN_WINDOW);
+    require("table writes during the second drain", writes, DRAIN_WINDOW / 8);
+    done();
+  endtask
+
   // The walk bit and bank across APPLY boundaries with hits in flight,
   // one APPLY ending at a boundary so that it acts one frame later
   task automatic test_apply_in_flight();
@@ -1551,6 +1612,7 @@ module tdc_walk_tests #(
       "pslverr": test_pslverr();
       "reset_access": test_reset_access();
       "reload": test_reload();
+      "drain": test_drain();
       "apply_in_flight": test_apply_in_flight();
       "reset_traffic": test_reset_traffic();
       "walk64": test_walk64();
