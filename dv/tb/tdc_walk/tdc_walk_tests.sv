@@ -1024,6 +1024,67 @@ module tdc_walk_tests #(
     done();
   endtask
 
+  // A switch back to a bank that is still busy from the switch before: it
+  // is in force again at once, and the bank just left is busy from the new
+  // boundary by the same rule. Windows hold hits of all three periods.
+  task automatic test_switch_back();
+    localparam int LATENCY = 2000;
+    longint start;
+    longint back;
+    longint last_busy;
+    longint first_free;
+    longint triggers[$];
+    logic [31:0] value;
+    logic slverr;
+    env.board.expect_no_loss = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    calibrate(64'h3, 2);
+    write_random_bank(1, 2000);
+    walk_write_ok(WALK_CTRL1, walk_ctrl_value(300, 10));
+    write_reg(TRIG_LAT, 32'(LATENCY));
+    write_reg(TRIG_WIN, 32'd300);
+    configure(ALL_CHANNELS, EDGES_TOT, 1'b1, 1'b1, 1'b1);
+    start = next_boundary();
+    env.wait_count(start + 20);
+    wait_bank_free(0, 4 * FRAME);
+    write_random_bank(0, 2000);
+    walk_write_ok(WALK_CTRL0, walk_ctrl_value(800, 11));
+    env.wait_count(next_boundary() + 20);
+    start = next_boundary();
+    poisson(64'h3, start + 50, start + 3 * FRAME, 4.0, 600.0, 20000.0);
+    for (longint cycle = start + LATENCY + 100; cycle < start + 4 * FRAME; cycle += 200) begin
+      triggers.push_back(cycle);
+    end
+    trigger_train(triggers);
+
+    // Bank 0 from the first boundary, bank 1 again from the second
+    env.wait_count(start + 100);
+    set_mode(EDGES_TOT, 1'b1, 1'b0, 1'b1);
+    env.wait_count(start + FRAME + 100);
+    set_mode(EDGES_TOT, 1'b1, 1'b1, 1'b1);
+    back = start + 2 * FRAME;
+    env.wait_count(back + 50);
+    walk_read(WALK_STAT, value, slverr);
+    if (value[1:0] != 2'b11) env.fail($sformatf("WALK_STAT %0h after the switch back", value));
+    walk_write_ok(WALK_ADDR, walk_addr_value(0, cal_channels[0], 0));
+    walk_write(WALK_DATA, walk_data_value(1, 1), slverr);
+    if (!slverr) env.fail("write to bank 0 accepted right after it was left");
+
+    // Bank 0 is freed by the idle queue or a late enough event
+    wait_bank_free(0, 4 * FRAME);
+    write_random_bank(0, 3000);
+    env.wait_count(triggers[$] + 100);
+    wait_events(4 * FRAME);
+    finish_events();
+    require("corrected event words", event_corrected, 50);
+    check_busy_rule();
+    rule_states(0, back, back + 200, last_busy, first_free);
+    require("bank 0 busy by the rule after the switch back", int'(last_busy >= 0));
+    rule_states(1, back, back + 200, last_busy, first_free);
+    require("bank 1 busy by the rule after the switch back", int'(last_busy >= 0));
+    done();
+  endtask
+
   // W3: reads and writes of the free bank during TOT traffic with tready
   // toggling and long stalls that fill the stream
   task automatic host_loop(int bank, longint stop);
@@ -1608,6 +1669,7 @@ module tdc_walk_tests #(
       "untouched": test_untouched();
       "overlap": test_overlap();
       "bank_switch": test_bank_switch();
+      "switch_back": test_switch_back();
       "host_traffic": test_host_traffic();
       "pslverr": test_pslverr();
       "reset_access": test_reset_access();
