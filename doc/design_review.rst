@@ -437,7 +437,18 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - walk random and resets (bank switches with hits of both banks in
        the pipeline); tdc_regs walk_regs (both banks busy after the switch,
        the old bank free after the first frame header, PSLVERR on the busy
-       bank)
+       bank); tdc_walk bank_switch (16 events of old-bank hits queued
+       behind a stalled stream across the switch, every word against the
+       model, PSLVERR on the old bank, its release by the idle readout
+       queue pinned between B + 8,208 and B + 8,212, the old bank rewritten
+       as soon as it reads free), switch_back (a switch back to the bank
+       still busy from the switch before, with both banks busy after it),
+       overlap (copies of one hit in overlapping events across a switch),
+       apply_in_flight (walk bit and bank across APPLY boundaries with hits
+       in flight) and pslverr (writes set up in the cycle before and the
+       cycle of the boundary that puts their bank in force); in every
+       tdc_walk run each busy state shown by PSLVERR or WALK_STAT is
+       checked against the busy rule worked from the stream
    * - W2
      - Past the last segment the residual would be 256, which a 9-bit
        signed operand cannot hold. With o = 500 and m = +100 the
@@ -450,7 +461,11 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - walk random, full_rate and stalls (widths below the base, on every
        segment start, inside segments and past the last segment, negative
        slopes and both clamps counted against the arithmetic of the
-       specification)
+       specification); tdc_walk function (every segment edge, inside and
+       just below each edge, at and past the end of the last segment,
+       rising and falling slopes, both clamps and the o = 500, m = +100
+       case, each word against the model) and random (random tables at
+       shifts 8, 10 and 13)
    * - W3
      - A host access takes the one-port RAM in the cycle after a hit's
        read, or during a stall, and the waiting hit then uses the host's
@@ -464,7 +479,10 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - walk host_busy and stalls (host reads and writes of the free bank
        at full rate with ready toggling, the bank output overwritten
        during a stall); the unit's assertion that no hit read meets a host
-       access
+       access; tdc_walk host_traffic (reads and writes of the free bank and
+       refused accesses to the bank in force during 8 MHz TOT traffic with
+       ready at 50% and long stalls, every corrected word against the
+       model)
    * - W4
      - The last stage holds o + (m r)/256 with the clamp and then f - c
        with its borrow, two dependent carry chains of about 1.9 to 2.0 ns
@@ -485,4 +503,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        ends at once with PSLVERR, and WALK_STAT shows the pass.
      - walk host_busy (no stream cycle taken by host accesses); tdc_regs
        walk_regs (accesses during the clearing pass refused at once, the
-       wait states of every access timed)
+       wait states of every access timed); tdc_walk drain (a stream
+       backlog leaves one word a cycle while the free bank is reloaded, as
+       it does with no host access), reload (three whole-bank reloads
+       during 8 MHz traffic on eight channels, no hit lost) and
+       reset_access (accesses in the first cycle after reset and through
+       the clearing pass, whose end is checked to the cycle)
