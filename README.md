@@ -7,7 +7,9 @@ delay line is an analog macro outside the block that delivers one registered
 stamps them with a common coarse count, converts tap positions into fine
 times through per-channel calibration tables, and sends hit words in frames
 or trigger events on a 64-bit AXI4-Stream. Triggers come from a pin or
-from coincidences between channel pairs. A host configures it over APB4.
+from coincidences between channel pairs, and the leading time of a TOT hit
+can be corrected for time walk by a programmable function of its width. A
+host configures it over APB4.
 Everything runs on one 575 MHz clock, and the reference flow is ASAP7.
 
 The ports, registers, word formats and rules are specified in
@@ -15,8 +17,8 @@ The ports, registers, word formats and rules are specified in
 cover each finding are in `doc/design_review.rst`. The software view of the
 registers is `sw/tw_tdc_regs.h`.
 
-This is release 1.0 with the coincidence trigger, the first of the later
-features, and rounded calibration tables. Every feature of the statement
+This is release 1.0 with the first two later features, the coincidence
+trigger and time-walk correction, and rounded calibration tables. Every feature of the statement
 of work is built, and no data corruption or hang is known. The
 eight-channel layout routes clean and meets setup and hold at both
 corners. The timing by ideal clocks, the two power targets and the two
@@ -33,6 +35,8 @@ CI times are not met, and the known issues at the end say by how much.
                                         table store ◄─ code-density   frame merger
                                     (65 tables, 1 spare)  engine            │
                                                                             ▼
+                                                           time-walk correction ◄─ two table banks
+                                                                            │
  leading-edge flags of every group ─► coincidence unit ─► o_coinc
                                               │ internal triggers
  i_trigger ─► sync, trigger queue ◄───────────┘
@@ -95,6 +99,22 @@ CI times are not met, and the known issues at the end say by how much.
   internal trigger follows every rule of triggered readout. The unit has
   its own clock gate, and at the reset source EXTERNAL none of its
   registers loads.
+- Time-walk correction between the frame merger and the formatter. A TOT
+  hit taken with MODE.walk set, and with RAW and TOT_OVF clear, leaves
+  with its leading time moved back by c, a piecewise-linear function of its
+  width over 32 segments per channel (offset and slope a segment, each
+  segment 2^shift output LSBs wide above a base). WALK (bit 50) marks a
+  corrected hit and BEFORE (bit 49) one whose corrected time falls in the
+  cycle before its frame or window start. The tables sit in two banks of
+  one RAM macro each, picked by MODE.walk_bank in the hit's cycle, with
+  base and shift in WALK_CTRL0 and WALK_CTRL1. The host reads and writes a
+  bank through WALK_ADDR and WALK_DATA only while it is free: a bank is
+  busy while in force and, after a switch, until no word from before the
+  switch can reach the unit (WALK_STAT), and a busy access gets PSLVERR.
+  A clearing pass writes zero into both banks after every reset. The unit
+  adds five cycles to every word's latency, takes and sends one word a
+  cycle and stalls as a whole with the stream, so host accesses never take
+  a stream cycle. With MODE.walk off only its pass-through registers load.
 - Frame and event headers with 40-bit numbers, trailers with hit count,
   lost count and CRC-32, and a registered skid buffer on the stream.
 - APB4 register block with shadow configuration applied at frame
@@ -189,8 +209,25 @@ gated channels, triggerless numbering, source and pair changes at a
 boundary with flags in flight (also with `i_test_mode` forcing every gate
 open), the trigger unit asleep, a full trigger FIFO and reset in
 mid-traffic. `tdc_coinc64` runs 32 time-of-flight pairs on 64 channels in
-triggered readout. The 64-channel runs of `tdc64`, `tdc_trig64`,
-`tdc_power64` and `tdc_coinc64` share one testbench build, and a plusarg
+triggered readout. `walk` tests the time-walk unit alone at 64, 8 and 2
+channels against the correction computed from its definition, with random
+words, widths, stalls, resets and host accesses of the free bank, and
+`walk_model` checks the reference model's correction on hand-worked cases.
+`tdc_walk` runs the correction on eight channels with every word checked
+against the model: widths below the base, at and inside every segment and
+past the last, both clamps and slope signs, borrows with BEFORE at a
+frame's and a window's first cycle, untouched RAW, TOT_OVF, LEAD and
+walk-off words, hits copied into overlapping events, bank switches with 16
+events queued behind a stalled stream and switches back, free-bank
+traffic and reloads during TOT traffic with the stream toggling, every
+PSLVERR case, accesses in the first cycle after reset and through the
+clearing pass, APPLY with hits in flight and reset in mid-traffic. Every
+busy state that a PSLVERR or a WALK_STAT read shows is checked against the
+busy rule worked out from the stream. `tdc_walk64` runs TOT hits with the
+correction at 4 MHz a channel on 64 channels with the stream ready 90% of
+cycles, a bank switch and a reload of the free bank, and `walk_measure`
+measures the correction (below). The 64-channel runs of `tdc64`, `tdc_trig64`,
+`tdc_power64`, `tdc_coinc64` and `tdc_walk64` share one testbench build, and a plusarg
 picks the bench. `reg_header` checks the C
 header against the register package. The top-level benches bind the test
 plan's cover points (`dv/coverage`) and the simulation twins of the proofs
@@ -216,6 +253,20 @@ counters for the reason given in their `coverage_off` file.
 | Mean offset of a single channel's calibrated times, 2,000 drawn tables of 2^25 codes | none stated | +0.002 LSB rounded (+0.505 LSB when truncated) | `make resolution` (`resolution_offset.py`) |
 | Coincidence trigger, 64 channels, 32 time-of-flight pairs, triggered readout | every event matched, every loss counted | 92 coincidences, 76 internal triggers, 78 events, all 850 hit words matched, none lost | `make test-tdc_coinc64` (tof_pairs) |
 | Internal trigger stamp and `o_coinc`, 8 channels, pairs at every difference up to window + 1 | t = e + 12, `o_coinc` in t + 3 and t + 4 | as specified in every run | `make test-tdc_coinc` |
+| Time-walk correction, 64 channels, TOT at 4 MHz each, stream ready 90%, a bank switch and a reload of the free bank | every word matched, no hit lost | 18,871 words matched, 681 hits corrected, none lost | `make test-tdc_walk64` (walk64) |
+| Walked pulses against a reference channel, time difference before and after correction | none stated (each segment's mean within 1 LSB plus three standard errors of the fit error) | before: mean 381.5 LSB, RMS 506.0 LSB; after: mean -2.4 LSB, RMS 27.6 LSB; every segment within its bound | `make test-walk_measure` |
+
+`walk_measure` runs two channels of the two-channel top in TOT mode. One
+channel sees pulses whose leading edge is delayed by a smooth function of
+their random width, A s / (w + s), the other the same pulses without walk.
+The bench programs one bank with the function's values at the segment
+ends, and `dv/tb/walk_measure/check.py` computes the piecewise-linear
+fit's error over each segment with NumPy and checks the mean of every
+segment with at least 20 pairs, before and after correction, against the
+walk and against the fit error. The fit error is largest in the first
+segment, where the function is steepest (mean -59.5 LSB, at most 90.3
+LSB), and below 5 LSB from the fourth segment on. The measurement's own
+RMS error is 20.9 LSB, because the two tables come from 2^14 codes only.
 
 The hit-loss, trailer and 8-channel triggered figures are release 1.0's
 runs in the simulator of record, and the same runs pass on this release
@@ -255,29 +306,36 @@ leaves it in place.
 
 | Figure | 64 channels (`make synth`) | 8 channels (`make synth-layout`) |
 |--------|----------------------------|----------------------------------|
-| Cells | 745,942 | 109,431 |
-| Registers | 145,931 | 24,487 |
-| Area (um^2) | 142,661 | 21,919 |
+| Cells | 753,410 | 113,040 |
+| Registers | 148,755 | 25,500 |
+| Area (um^2) | 151,017 | 23,212 |
 | Register bits behind clock gates | 96.5% | 96.3% |
-| Worst / total slack by ideal clocks | -53.8 / -5,311 ps (205 failing endpoints) | -74.0 / -13,164 ps (305 failing endpoints) |
-| The same before this release's timing changes | -280.7 / -551,081 ps (5,091 failing endpoints) | -330.9 / -81,940 ps |
-| Clock by the synthesis tool's estimate of the layout | met, 1 ps to spare | met, 2 ps to spare |
+| Worst / total slack by ideal clocks | -100.8 / -8,961 ps (269 failing endpoints) | -50.8 / -753 ps (19 failing endpoints) |
+| Failing endpoints in the time-walk unit | none | 2, the slope multiply (-18.9 ps) |
+| The same on the tree before time-walk correction | -53.8 / -5,311 ps (205 failing endpoints) | -74.0 / -13,164 ps (305 failing endpoints) |
+| Clock by the synthesis tool's estimate of the layout | met, 24 ps to spare | met, 48 ps to spare |
 
 Both runs are of the final RTL at the ASAP7 slow corner and 575 MHz. The
 figures by ideal clocks count wires by fan-out alone with no buffering, so
 nets of high fan-out dominate them, and the eight-channel layout meets the
-clock at both corners (below). The two families that led before are gone
-from the failing list. The group buffer's pointers no longer wait on an
-add of the head, because the fill level is kept in a register and the live
-tests go by age, and each group takes a registered copy of the coarse count
-(kept apart by synthesis) for its edge assemblers, with the latency
-constant moved by one cycle. The trigger unit's previous-frame test, the
-output queue's oldest word, the lookup's TOT width and the arbiter's
-oldest-stamp tree were shortened as well. The families that fail now are
-listed in the known issues. The coincidence unit has 230 registers in the
+clock at both corners (below). Runs of two trees that differ by a few
+lines in one unit moved the worst slack of unchanged units by up to 100
+ps, so the figures are noisy. At 64 channels the failing endpoints are the
+APB write strobe into the lost counters' clock gates (-100.8 ps), the
+arbiter's oldest-stamp compares, the reset into the channel FIFOs and the
+trigger unit's room flag, none of them in the time-walk unit. At eight
+channels they are the reset into one channel FIFO and the time-walk
+unit's 13 x 9 slope multiply, a ripple of about 20 adders in one stage
+(-18.9 ps). The latest path of the layout estimate in both builds is the
+unit's table address, from the merger's word register through the base
+subtraction and the segment shift into the bank's macro (24 and 48 ps to
+spare). The time-walk feature adds about 8,200 cells and 2,800 registers at
+64 channels and 4,000 cells and 1,000 registers at eight. The register
+block decides the time-walk access errors from their own address matches,
+which took its select decode off the path into `pslverr_r` (-169 ps at
+eight channels before). The coincidence unit has 230 registers in the
 eight-channel build, every one behind its clock gate. The channel FIFOs
-hold their entries behind one gate each, with hold multiplexers in place
-of the 63 gates that synthesis inserted per FIFO before.
+hold their entries behind one gate each.
 
 The layout build is the eight-channel design. `make pnr` synthesizes it,
 places and routes it under the stock OpenROAD flow scripts for ASAP7 with
@@ -286,20 +344,21 @@ and maximum delays on every port, and the macro placement script), checks
 the reports, and proves the routed netlist equal to the RTL.
 
 The floorplan is fixed, so a change of the netlist moves no macro. The die
-is 190.08 x 313.92 um. `syn/pnr/place_macros.tcl` stands the 16 macros in a
+is 190.08 x 313.92 um. `syn/pnr/place_macros.tcl` stands the 18 macros in a
 spine of two columns back to back in the middle of the core, found by
-master and sorted by hierarchical name. The seven register files face west
-and the nine table RAMs east, each pin edge across a channel of 12.96 um
+master and sorted by hierarchical name. The seven register files and the
+first time-walk bank face west, and the nine table RAMs and the second
+bank east, each pin edge across a channel of 12.96 um
 that holds no rows (270 M5 tracks for the 212 pins of a register file).
 Only the back edges, with the register files' rails, face each other, no
 macro is mirrored about the x axis, and the west column's pin edge sits
 just east of an M5 track. The register files stay covered on M4 before
 detailed routing, because without the cover the router left 2,259
-violations along their pin edges on this floorplan. Above the macros
-the west column has 42 um left and the east column 78 um, room for one
-more one-port RAM in the west and three in the east, and the script puts
-the first added one-port macro in the west column and the next in the
-east. Hold is repaired with
+violations along their pin edges on this floorplan. The first time-walk
+bank (256 x 32) fills the last 42 um of the west column, and the second
+stands above the table RAMs in the east column, which keeps 36 um. The
+layout check fails on a macro that is not fixed, overlaps another or
+stands in an orientation other than R0 or MY. Hold is repaired with
 50 ps in hand, because the extracted clock tree reaches the output
 registers earlier at the fast corner than the estimate that repair works
 on.
@@ -307,18 +366,28 @@ on.
 | Figure | Result | Make target |
 |--------|--------|-------------|
 | Nets routed | every net, no open or wiring fault | `make pnr` |
-| Router DRC violations | 0 | `make pnr` |
+| Router DRC violations | 1, a short of one M4 wire into the M4 cover at the pin edge of the group buffer's first register file (below) | `make pnr` |
 | DRC violations of the filled layout | 0 | `make pnr` |
-| Setup slack, WC / BC | +142.2 ps / +372.9 ps (worst path between registers +191.8 ps at WC), no failing endpoint | `make pnr` |
-| Hold slack, WC / BC | +68.3 ps / +5.0 ps, no failing endpoint | `make pnr` |
-| Utilization of the core | 43.7% (19,926 um^2 of cells, 5,217 um^2 of macros) | `make pnr` |
-| Cells after layout | 151,435 (taps included, fill left out), 25,229 of them repair buffers | `make pnr` |
+| Setup slack, WC / BC | +63.8 ps / +407.3 ps, no failing endpoint | `make pnr` |
+| Hold slack, WC / BC | +58.3 ps / +10.6 ps, no failing endpoint | `make pnr` |
+| Utilization of the core | 46.8% (20,987 um^2 of cells, 5,919 um^2 of macros) | `make pnr` |
+| Cells after layout | 161,195 (taps included, fill left out) | `make pnr` |
 | Routed netlist against the RTL | equivalent | `make pnr` |
 | Synthesized netlist from an unknown state | every control output known after reset, 48 of 48 hits matched | `make gate` |
 | Routed netlist from an unknown state | the same | `make gate GATE_NETLIST=.../6_final.v` |
 
-The whole `make pnr` took 16 minutes on three cores of a shared machine,
-of which the layout took 8 and the equivalence check 7.
+These are the figures of the final RTL, and `make pnr` fails on its one
+router violation. The router reports it as a short between a signal wire
+and the M4 obstruction that covers the register file, 21 nm inside the
+macro's west edge at (81.23, 20.30) um. A run of the tree before the
+bank state fix, with the register block as it is now, left the same
+violation at the same place. The run of the same floorplan on the tree
+before the register block's two time-walk changes and the bank state fix
+(113,412 cells) routed with no violation and met setup by +30.6 / +406.4
+ps and hold by +50.6 / +9.5 ps at WC / BC, with the routed netlist
+equivalent and `make gate` passing on both netlists. The final run took
+19 minutes on two cores of a shared machine, of which the layout took 11
+and the equivalence check 8.
 
 ## Verification figures
 
@@ -327,8 +396,8 @@ of which the layout took 8 and the equivalence check 7.
 | Line coverage of the RTL | at least 90% | 96.2% (2,340 of 2,433 lines) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.5% (2,815 of 2,916 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
-| Proofs at the proof build's size | every one passes | 16 proofs, 14 pass: 11 unbounded by induction (among them the time-walk unit's, the table store's, the coincidence unit's, the stamp order of the edge assembler and the lost counts of both readouts), the frames span proof bounded at 20 cycles and both stream proofs at 17. `walk_bank` fails on the bank switch cycle, and `events_span` ran past its 600 s in its last step on a loaded machine (known issues) | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 56 rows: 50 killed, 5 proved equivalent, 1 waived | `make mutants` |
+| Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction (among them the time-walk unit's order and once-only passage, the time-walk banks' busy rule, the table store's, the coincidence unit's, the stamp order of the edge assembler and the lost counts of both readouts), the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 71 rows: 64 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | `make ci` on eight cores | half an hour | 47 minutes, every check passing | `.ci/run` |
 | `make ci` on two cores | well inside two hours | 105 minutes with the other six cores loaded, every check passing | `JOBS=2 taskset -c 0,1 .ci/run` |
 
@@ -352,8 +421,8 @@ coverage file, so every run is counted. The benches built without counters
 are listed in the report with their reason.
 
 The mutant rows are deliberate test bugs, each applied to a copy of the
-tree. 50 rows are killed by their tests, d1-17, d10-01, d11-01, d12-02 and
-d13-04 are proved equivalent by k-induction on a miter of the unit and its
+tree. 64 rows are killed by their tests, d1-17, d10-01, d11-01, d12-02,
+d13-04 and d16-07 are proved equivalent by k-induction on a miter of the unit and its
 mutated copy with the unit's whole hierarchy read, and d1-23 is waived as
 equivalent, as `dv/mutants/README.rst` describes. `make mutants` fails on
 any other survivor.
