@@ -18,11 +18,12 @@ cover each finding are in `doc/design_review.rst`. The software view of the
 registers is `sw/tw_tdc_regs.h`.
 
 This is release 1.0 with the first two later features, the coincidence
-trigger and time-walk correction, and rounded calibration tables. Every feature of the statement
-of work is built, and no data corruption or hang is known. The
-eight-channel layout routes clean and meets setup and hold at both
-corners. The timing by ideal clocks, the two power targets and the two
-CI times are not met, and the known issues at the end say by how much.
+trigger and time-walk correction, and rounded calibration tables. Every
+feature of the statement of work is built, and no data corruption or hang
+is known. The eight-channel layout meets setup and hold at both corners
+and its routed netlist is equivalent to the RTL, but the router leaves one
+violation. The timing by ideal clocks, the two power targets and the CI
+times are not met, and the known issues at the end say by how much.
 
 ## Block diagram
 
@@ -397,7 +398,7 @@ and the equivalence check 8.
 | Branch coverage of the RTL | at least 90% | 96.5% (2,815 of 2,916 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction (among them the time-walk unit's order and once-only passage, the time-walk banks' busy rule, the table store's, the coincidence unit's, the stamp order of the edge assembler and the lost counts of both readouts), the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 71 rows: 64 killed, 6 proved equivalent, 1 waived | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 70 rows: 63 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | `make ci` on eight cores | half an hour | 47 minutes, every check passing | `.ci/run` |
 | `make ci` on two cores | well inside two hours | 105 minutes with the other six cores loaded, every check passing | `JOBS=2 taskset -c 0,1 .ci/run` |
 
@@ -421,7 +422,7 @@ coverage file, so every run is counted. The benches built without counters
 are listed in the report with their reason.
 
 The mutant rows are deliberate test bugs, each applied to a copy of the
-tree. 64 rows are killed by their tests, d1-17, d10-01, d11-01, d12-02,
+tree. 63 rows are killed by their tests, d1-17, d10-01, d11-01, d12-02,
 d13-04 and d16-07 are proved equivalent by k-induction on a miter of the unit and its
 mutated copy with the unit's whole hierarchy read, and d1-23 is waived as
 equivalent, as `dv/mutants/README.rst` describes. `make mutants` fails on
@@ -516,24 +517,33 @@ tool.
 
 ## Known issues
 
-- Timing by ideal clocks is not met, after two rounds on the RTL. `make
-  synth` (64 channels) has a worst slack of -53.8 ps and a total of -5,311
-  ps over 205 endpoints, and `make synth-layout` (8 channels) -74.0 and
-  -13,164 ps over 305. The families that lead are logic depth: at 64
-  channels two 15-bit compares in series in the arbiter's oldest-stamp
-  tree (-53.8 ps, two groups) and the 40-bit frame increment from the
-  trigger queue's item into the close cursor (-52.4 ps), and at 8 channels
-  the coarse count through the close cursor's compare into the trigger
-  queue's read register (-74.0 ps). The group buffer's write pointer into
-  the held-window start pointers and ages (-56.9 ps at 8 channels, passing
-  by 48 ps at 64) is depth and fan-out together, and the APB enable into
-  the lost counters and the reset into the channel FIFOs are fan-out that
-  buffering serves. The same logic fails in one build and passes in the
-  other, so these figures are noisy. The tool's layout estimate meets the
-  clock by 1 and 2 ps, and the routed layout meets it by 142 ps.
-- The layout's hold slack at the fast corner is +5.0 ps, on twelve outputs
-  under 20 ps (`o_tdl_half_res`, `o_pslverr`, `o_tdl_enable`, `o_pready`,
-  `o_axis_tvalid`). Hold is repaired on global route wires, and the
+- Timing by ideal clocks is not met. `make synth` (64 channels) has a
+  worst slack of -100.8 ps and a total of -8,961 ps over 269 endpoints,
+  and `make synth-layout` (8 channels) -50.8 and -753 ps over 19. At 64
+  channels the APB write strobe into the lost counters' clock gates
+  (-100.8 ps) and the reset into the channel FIFOs are fan-out that
+  buffering serves, and the arbiter's two 15-bit compares in series and
+  the trigger unit's distance into its room flag (-89.0 ps) are logic
+  depth. No path through the time-walk unit fails at 64 channels. At 8
+  channels the time-walk unit's slope multiply, a 13 x 9 product in one
+  stage, fails by 18.9 ps on two endpoints. This is the miss after two
+  attempts at the unit's timing: splitting the multiply across the table
+  stage passed at 8 channels but failed stage 2 by 133 ps at 64, and a
+  sixth stage would change the latency that the specification states.
+  The same logic fails in one build and passes in the other, and runs of
+  trees a few lines apart moved unchanged units by up to 100 ps, so these
+  figures are noisy. The tool's layout estimate meets the clock by 24 and
+  48 ps, and the routed layout meets it by 63.8 ps.
+- `make pnr` fails on one router violation on the final RTL: an M4 wire
+  shorts into the M4 cover of the group buffer's first register file,
+  21 nm inside its pin edge, while the filled layout shows no violation
+  and setup, hold and equivalence pass. The same floorplan routed clean
+  on the tree before the register block's two time-walk changes. This is
+  listed after two layout runs at the committed settings, the first on
+  the tree before the bank state fix, with the violation at the same
+  place.
+- The layout's hold slack at the fast corner is +10.6 ps, at the outputs
+  (`o_tdl_half_res` and the other outputs under 20 ps). Hold is repaired on global route wires, and the
   extracted clock tree reaches the output registers up to 42 ps earlier
   than that estimate while the port delays' clock is ideal, so a small
   change of the netlist can take the outputs below zero. The 50 ps margin
@@ -578,14 +588,31 @@ tool.
   window or a wrap of the count. In the events proofs a queue model stands
   in for the trigger unit. `dv/formal/README.rst` gives each proof's
   assumptions and depth.
-- `events_span` ran past `FORMAL_TIMEOUT` (600 s of wall-clock time) in
-  its last step, in `make formal` and again alone, with the machine's load
-  average between 8 and 12, so it has no verdict on this tree. Its
-  proof time on an idle core is in `dv/formal/README.rst`.
+- `events_span` passed in 295 s alone on a shared core, but ran past
+  `FORMAL_TIMEOUT` (600 s of wall-clock time) twice in its last step in a
+  `make formal` at a load average of 8 to 12, so a heavily loaded machine
+  can time it out.
 - The `walk_bank` proof assumes the readout's side of the busy rule: a
   corrected hit reaches the time-walk unit only while its bank is in force
   or not yet freed. Its simulation twin checks that in every two- and
   eight-channel run.
+- The `ram` testbench checks the rows of 128 x 64 macros only. The
+  single 2,048 x 39 and 256 x 32 macros of the time-walk banks are
+  checked through the unit and top-level benches, and the 2,048 x 39 one
+  only in the 64-channel build, which has no coverage counters.
+- The delay-line model makes no ENC_ERR edges, so no corrected hit carries
+  ENC_ERR in the tests. In `tdc_walk` host_traffic two of the eight
+  channels are calibrated, so only their hits are corrected, and borrows
+  inside event windows are checked against the model but not counted.
+- The busy release by a header is checked from the ports to a bound, not
+  a cycle: busy while eight or more words ahead of the header wait, free
+  from the cycle after it is transferred. During a run the accesses are
+  checked with a six-cycle margin and the exact rule at the end of each
+  epoch.
+- `walk_measure` checks each segment's mean to 1 LSB plus three standard
+  errors, which is loose where a segment holds few pairs (segment 11: 42
+  pairs, mean -10.0 LSB against a fit error of -0.2 LSB, within its
+  bound).
 - The table order proof assumes that a build pass reads at most 2^N codes.
 - The coincidence proof covers the unit alone: the assembler's flag timing
   is checked by a simulation assertion and the trigger unit's stamp by the
