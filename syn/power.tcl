@@ -72,6 +72,35 @@ foreach cell [get_cells -hierarchical -filter "is_memory == 1" *] {
   set macros [expr {$macros + [lindex [sta::instance_power $cell $scene] 3]}]
 }
 
+# UNIT DETAIL
+# The top-level units named in POWER_DETAIL are split cell by cell into
+# registers, clock gates, RAM macros and the rest.
+set detail_lines {}
+if {[info exists ::env(POWER_DETAIL)]} {
+  foreach unit $::env(POWER_DETAIL) {
+    array set share {registers 0.0 gates 0.0 macros 0.0 logic 0.0}
+    current_instance $unit
+    set unit_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+    current_instance
+    foreach cell $unit_cells {
+      set master [get_property $cell ref_name]
+      if {[get_property $cell is_memory]} {
+        set kind macros
+      } elseif {[string match ICG* $master]} {
+        set kind gates
+      } elseif {[string match DFF* $master]} {
+        set kind registers
+      } else {
+        set kind logic
+      }
+      set share($kind) [expr {$share($kind) + [lindex [sta::instance_power $cell $scene] 3]}]
+    }
+    lappend detail_lines [format "detail %-16s registers %.4f gates %.4f macros %.4f logic %.4f mW" \
+        $unit [expr {$share(registers) * 1e3}] [expr {$share(gates) * 1e3}] \
+        [expr {$share(macros) * 1e3}] [expr {$share(logic) * 1e3}]]
+  }
+}
+
 # REPORT
 set report [open $::env(POWER_REPORT) w]
 puts $report [format "run %s total %.4f mW cells %.4f mW macros %.4f mW" $::env(POWER_RUN) \
@@ -79,6 +108,15 @@ puts $report [format "run %s total %.4f mW cells %.4f mW macros %.4f mW" $::env(
 foreach unit [lsort [array names unit_power]] {
   puts $report [format "unit %-16s %10.4f mW %6.1f%%" $unit [expr {$unit_power($unit) * 1e3}] \
       [expr {$total > 0 ? 100.0 * $unit_power($unit) / $total : 0.0}]]
+}
+foreach cell [get_cells -hierarchical -filter "is_memory == 1" *] {
+  set power [sta::instance_power $cell $scene]
+  puts $report [format "macro %s internal %.4f leakage %.4f total %.4f mW" [get_full_name $cell] \
+      [expr {[lindex $power 0] * 1e3}] [expr {[lindex $power 2] * 1e3}] \
+      [expr {[lindex $power 3] * 1e3}]]
+}
+foreach line $detail_lines {
+  puts $report $line
 }
 close $report
 report_power

@@ -16,12 +16,29 @@ module tb_power;
   localparam logic [11:0] CH_EN_LO = 12'h010;
   localparam logic [11:0] MODE = 12'h018;
   localparam logic [11:0] APPLY = 12'h024;
+  localparam logic [11:0] CAL_CTRL = 12'h038;
   localparam logic [11:0] PWR_CTRL = 12'h040;
+  localparam logic [11:0] WALK_CTRL1 = 12'h04C;
+  localparam logic [11:0] CAL_STAT = 12'h058;
   localparam logic [11:0] GATED_LO = 12'h05C;
+  localparam logic [11:0] WALK_ADDR = 12'h080;
+  localparam logic [11:0] WALK_DATA = 12'h084;
+  localparam logic [11:0] WALK_STAT = 12'h088;
+
+  // FIELDS
+  localparam logic [1:0] EDGES_LEAD = 2'd0;
+  localparam logic [1:0] EDGES_TOT = 2'd2;
+  localparam logic [1:0] CAL_COLLECT = 2'd2;
+  localparam int CAL_LOG2 = 12;  // the smallest collection, 4,096 codes
+  localparam int WALK_SEGMENTS = 32;
+  localparam int WALK_BASE = 4096;  // output LSBs, about 1.7 ns
+  localparam int WALK_SHIFT = 11;
 
   // WORD TAGS
   localparam logic [1:0] TAG_HEADER = 2'b01;
   localparam logic [1:0] TAG_HIT = 2'b10;
+  localparam int RAW_BIT = 53;
+  localparam int WALK_BIT = 50;
 
   // CLOCK AND TIME BASE
   // The period is 1,738 ps rather than 1,739 so that both clock phases are
@@ -98,15 +115,28 @@ module tb_power;
   end
 
   // STREAM COUNTS
+  // Hit words count once the run's traffic is placed, from the frame in
+  // which it starts, so that the TOT runs leave their calibration hits out.
+  bit counting;
+  longint traffic_frame;
+  longint frame_out;
   int hits_out;
   int headers_out;
   int unknown_words;
+  int raw_hits;
+  int walk_hits;
 
   always @(posedge clk) begin
     if (rst_n && axis_tvalid === 1'b1) begin
       if (^axis_tdata === 1'bx) unknown_words++;
-      else if (axis_tdata[63:62] == TAG_HIT) hits_out++;
-      else if (axis_tdata[63:62] == TAG_HEADER) headers_out++;
+      else if (axis_tdata[63:62] == TAG_HEADER) begin
+        headers_out++;
+        frame_out = longint'(axis_tdata[39:0]);
+      end else if (axis_tdata[63:62] == TAG_HIT && counting && frame_out >= traffic_frame) begin
+        hits_out++;
+        if (axis_tdata[RAW_BIT]) raw_hits++;
+        if (axis_tdata[WALK_BIT]) walk_hits++;
+      end
     end
   end
 
@@ -117,9 +147,69 @@ module tb_power;
     if (slverr !== 1'b0) $fatal(1, "write 0x%03h: PSLVERR is %b", addr, slverr);
   endtask
 
+  task automatic read_reg(tw_apb_bfm bfm, logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    bfm.read(addr, data, slverr);
+    if (slverr !== 1'b0) $fatal(1, "read 0x%03h: PSLVERR is %b", addr, slverr);
+  endtask
+
+  // CALIBRATION
+  // Polls CAL_STAT until the engine collects codes of the channel named
+  // next. Meanwhile the fed channel gets a pulse of about one period every
+  // three cycles, close to one code a cycle, which its group's lookup can
+  // take. The pulses are drawn in this process, so that the other runs keep
+  // their random traffic.
+  task automatic wait_collect(tw_apb_bfm bfm, int next, int fed, int limit);
+    logic [31:0] value;
+    longint stop = count + limit;
+    longint cycle = count + 8;
+    forever begin
+      if (fed >= 0) begin
+        if (cycle < count + 8) cycle = count + 8;
+        while (cycle < count + 48) begin
+          real phase = 1739.0 * real'($urandom_range(9999)) / 10000.0;
+          real rise = gen.guard(gen.cycle_start(cycle) + phase);
+          real fall = gen.guard(rise + 1739.0 * (1.0 + 0.5 * real'($urandom_range(999)) / 1000.0));
+          void'(gen.pulse(fed, rise, fall));
+          cycle += 3;
+        end
+      end
+      read_reg(bfm, CAL_STAT, value);
+      if (value[9:8] == CAL_COLLECT && int'(value[5:0]) == next) break;
+      if (count > stop) $fatal(1, "channel %0d not collecting (CAL_STAT 0x%08h)", next, value);
+      repeat (16) @(negedge clk);
+    end
+  endtask
+
+  // TIME-WALK TABLE
+  // Bank 1 gets a falling correction per channel, from about 3,200 LSBs
+  // at the base down the segments, as a discriminator's walk would need.
+  function automatic int walk_offset(int channel, int segment);
+    return int'(3200.0 * $exp(-real'(segment) / 8.0)) + 40 * channel;
+  endfunction
+
+  task automatic load_walk_table(tw_apb_bfm bfm);
+    logic [31:0] value;
+    do begin
+      read_reg(bfm, WALK_STAT, value);
+      if (count > FRAME) $fatal(1, "time-walk clearing pass still running (WALK_STAT 0x%08h)", value);
+    end while (value[2]);
+    write_reg(bfm, WALK_CTRL1, {3'd0, 5'(WALK_SHIFT), 3'd0, 21'(WALK_BASE)});
+    write_reg(bfm, WALK_ADDR, 32'h0001_0000);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int segment = 0; segment < WALK_SEGMENTS; segment++) begin
+        int offset = walk_offset(channel, segment);
+        int slope = walk_offset(channel, segment + 1) - offset;
+        write_reg(bfm, WALK_DATA, {3'd0, 13'(slope), 4'd0, 12'(offset)});
+      end
+    end
+  endtask
+
   // MAIN SEQUENCE
   // Runs: full and half (Poisson hits on every channel), idle (every channel
-  // enabled, no hits) and off (every channel disabled, no hits).
+  // enabled, no hits), off (every channel disabled, no hits), and tot and
+  // walk (the full run's hits in TOT mode, calibrated, with the time-walk
+  // correction off and on).
   initial begin
     tw_apb_bfm bfm;
     string run;
@@ -132,6 +222,8 @@ module tb_power;
     logic [7:0] channels;
     bit half;
     bit hits;
+    bit tot;
+    bit walk;
     int pulses;
     logic [31:0] gated;
     logic slverr;
@@ -143,10 +235,12 @@ module tb_power;
     if (!$value$plusargs("window=%d", window_cycles)) window_cycles = 1500;
 
     case (run)
-      "full": {channels, half, hits} = {8'hFF, 1'b0, 1'b1};
-      "half": {channels, half, hits} = {8'hFF, 1'b1, 1'b1};
-      "idle": {channels, half, hits} = {8'hFF, 1'b0, 1'b0};
-      "off": {channels, half, hits} = {8'h00, 1'b0, 1'b0};
+      "full": {channels, half, hits, tot, walk} = {8'hFF, 4'b0100};
+      "half": {channels, half, hits, tot, walk} = {8'hFF, 4'b1100};
+      "idle": {channels, half, hits, tot, walk} = {8'hFF, 4'b0000};
+      "off": {channels, half, hits, tot, walk} = {8'h00, 4'b0000};
+      "tot": {channels, half, hits, tot, walk} = {8'hFF, 4'b0110};
+      "walk": {channels, half, hits, tot, walk} = {8'hFF, 4'b0111};
       default: $fatal(1, "unknown run %s", run);
     endcase
 
@@ -161,12 +255,30 @@ module tb_power;
     // boundary, where the traffic starts.
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
+    if (tot) begin
+      load_walk_table(bfm);
+      write_reg(bfm, CAL_CTRL, {19'd0, 5'(CAL_LOG2), 8'd0});
+    end
     write_reg(bfm, CH_EN_LO, 32'(channels));
-    write_reg(bfm, MODE, {23'd0, half, 8'd0});
+    write_reg(bfm, MODE, {18'd0, tot, walk, 3'd0, half, 2'd0, tot ? EDGES_TOT : EDGES_LEAD, 4'd0});
     write_reg(bfm, APPLY, 32'd1);
     write_reg(bfm, PWR_CTRL, {8'd0, IDLE_CYCLES, 7'd0, 1'b1});
 
+    // The TOT runs first give every channel its table, so that their hits
+    // leave calibrated and the walk run's hits are corrected. The engine
+    // takes the channels in order and then starts again at channel 0. The
+    // traffic starts at the first frame boundary after that, as in the
+    // other runs.
     traffic_start = FRAME + 8;
+    if (tot) begin
+      wait_collect(bfm, 0, -1, 4 * FRAME);
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        wait_collect(bfm, (channel + 1) % NUM_CHANNELS, channel, 4 * FRAME);
+      end
+      traffic_start = (count / FRAME + 1) * FRAME + 8;
+    end
+    traffic_frame = traffic_start / FRAME;
+    counting = 1'b1;
     window_start = traffic_start + warm_cycles;
     pulses = 0;
     if (hits) begin
@@ -198,10 +310,17 @@ module tb_power;
     $display("power run %s: %0d pulses placed, %0d hit words, %0d headers, window %0d cycles",
              run, pulses, hits_out, headers_out, window_cycles);
     $display("power run %s: GATED_LO 0x%02h at the window start", run, gated[NUM_CHANNELS-1:0]);
+    $display("power run %s: %0d raw hit words, %0d corrected for time walk", run, raw_hits,
+             walk_hits);
     if (unknown_words > 0) $fatal(1, "%0d stream words hold unknown bits", unknown_words);
     if (headers_out == 0) $fatal(1, "no frame header left the block");
     if (hits && hits_out < pulses / 4) $fatal(1, "only %0d hit words for %0d pulses", hits_out, pulses);
     if (!hits && hits_out != 0) $fatal(1, "%0d hit words without traffic", hits_out);
+    if (tot && raw_hits != 0) $fatal(1, "%0d raw hit words after calibration", raw_hits);
+    if (walk && walk_hits < hits_out / 2) begin
+      $fatal(1, "only %0d of %0d hit words corrected", walk_hits, hits_out);
+    end
+    if (!walk && walk_hits != 0) $fatal(1, "%0d corrected hit words with walk off", walk_hits);
     $display("TB PASS");
     $finish;
   end
