@@ -86,8 +86,11 @@ synth: synth-full
 # dumps the activity of a window after warm-up, and the static timing tool
 # turns the dump into power per unit.
 POWER_DIR := $(FLOW_DIR)/power
-POWER_RUNS := full half idle off
+POWER_RUNS := full half idle off tot walk
 POWER_NETLIST := $(POWER_DIR)/synth/$(TOP).v
+# Units whose power each report splits into registers, clock gates, macros
+# and logic
+POWER_DETAIL := u_walk u_walk_busy u_regs u_merger u_formatter
 POWER_SIM_FILES := +incdir+dv/env dv/env/tw_apb_if.sv dv/env/tw_axis_if.sv dv/env/tw_env_pkg.sv dv/env/tw_model_pkg.sv \
 	$(MACRO_MODELS) $(addprefix -v ,$(CELL_MODELS)) $(POWER_NETLIST) dv/power/tb_power.sv
 
@@ -113,6 +116,7 @@ $(POWER_DIR)/%.vcd: $(POWER_NETLIST) dv/power/tb_power.sv
 $(POWER_DIR)/%.rpt: $(POWER_DIR)/%.vcd syn/power.tcl
 	@POWER_NETLIST=$(POWER_NETLIST) POWER_VCD=$< POWER_SCOPE=tb_power/dut \
 		POWER_LIBS="$(TYPICAL_LIBS) $(MACRO_LIBS)" POWER_RUN=$* POWER_REPORT=$@ \
+		POWER_DETAIL="$(POWER_DETAIL)" \
 		$(CHECK) power.sta.$* $(FLOW_LOGS) sta -no_init -no_splash -exit syn/power.tcl
 
 power: $(POWER_RUNS:%=$(POWER_DIR)/%.rpt)
@@ -122,6 +126,8 @@ power: $(POWER_RUNS:%=$(POWER_DIR)/%.rpt)
 			cells["idle"] / cells["full"], total["idle"] / total["full"]; \
 		printf "half/full %.3f of the cells, %.3f with the macros (target 0.70)\n", \
 			cells["half"] / cells["full"], total["half"] / total["full"]; \
+		printf "walk/tot %.3f of the cells, %.3f with the macros (no target)\n", \
+			cells["walk"] / cells["tot"], total["walk"] / total["tot"]; \
 		print (cells["idle"] <= 0.20 * cells["full"] ? "PASS" : "FAIL") " power.idle"; \
 		print (cells["half"] <= 0.70 * cells["full"] ? "PASS" : "FAIL") " power.half" }' $^
 
