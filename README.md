@@ -142,7 +142,7 @@ each step, their versions and the commands are described in
 | `make mutants` | planted faults applied to copies of the tree, see `dv/mutants/` |
 | `make synth` | synthesis of the 64-channel design at the ASAP7 slow corner |
 | `make synth-layout` | synthesis of the 8-channel build |
-| `make power` | power of the 8-channel netlist in four runs, see below |
+| `make power` | power of the 8-channel netlist in six runs, see below |
 | `make pnr` | synthesis, layout of the 8-channel build at both corners, report check and equivalence of the routed netlist, outside CI |
 | `make gate` | the synthesized 8-channel netlist (or the routed one, `GATE_NETLIST=.../6_final.v`) from an unknown state: reset and a triggerless run, outside CI |
 | `make resolution` | time-difference resolution target, outside CI (see below) |
@@ -389,45 +389,73 @@ The window starts 600 cycles after the first frame boundary, where the
 configuration takes effect. Every run sets PWR_CTRL.idle_gate with
 idle_cycles at 64 and leaves COINC_CTRL.source at EXTERNAL. The runs
 without hits read GATED_LO at the window start and fail unless every
-channel's gate is closed. Stimulus and window are the same as in release
-1.0, and the figures are of the final RTL.
+channel's gate is closed. The first four runs keep the stimulus and window
+of release 1.0, and the figures are of the final RTL. No table is complete
+within these runs, so their hits leave RAW.
+
+The tot and walk runs send the same Poisson pulses in TOT mode, with
+calibrated hits, so that the time-walk correction has words to correct:
+
+- The testbench first feeds each channel in turn with pulses until the
+  code-density engine has built its table from 4,096 codes (about 57,000
+  cycles), and the traffic starts at the frame boundary after the last swap.
+- Bank 1 holds a falling correction per channel (base 4,096 LSBs, shift 11,
+  offsets from 3,200 to 3,480 LSBs at the base, falling to a few hundred at
+  the widest pulses), and both runs put it in force. Only MODE.walk differs
+  between them.
+- Both runs fail if a hit word of the traffic leaves RAW. The walk run fails
+  unless at least half of its hit words carry WALK, and the others fail if
+  any does. In the walk run all 200 hit words of the traffic were corrected.
 
 | Run | Stimulus | Total with macros (mW) | Against full | Cells (mW) | Against full | Target |
 |-----|----------|------------------------|--------------|------------|--------------|--------|
-| full | Poisson pulses at 8 MHz on every channel, full resolution, LEAD | 7.151 | 1.000 | 4.754 | 1.000 | |
-| half | the same in half resolution | 6.682 | 0.934 | 4.285 | 0.901 | at most 0.70 |
-| idle | every channel enabled, no hits | 3.273 | 0.458 | 1.204 | 0.253 | at most 0.20 |
-| off | every channel disabled | 3.253 | 0.455 | 1.185 | 0.249 | none stated |
+| full | Poisson pulses at 8 MHz on every channel, full resolution, LEAD | 7.617 | 1.000 | 4.961 | 1.000 | |
+| half | the same in half resolution | 7.147 | 0.938 | 4.492 | 0.905 | at most 0.70 |
+| idle | every channel enabled, no hits | 3.579 | 0.470 | 1.252 | 0.252 | at most 0.20 |
+| off | every channel disabled | 3.559 | 0.467 | 1.233 | 0.248 | none stated |
+| tot | the full run's pulses in TOT mode, calibrated, MODE.walk clear | 8.078 | 1.061 | 5.072 | 1.022 | |
+| walk | the same with MODE.walk set | 8.255 | 1.084 | 5.094 | 1.027 | |
 
 The requirement's figure is the total with the macros. Both targets are
 missed, see the known issues. Release 1.0 measured 7.618 mW (full), 7.148
-(half), 3.137 (idle) and 3.118 (off) with the same stimulus.
+(half), 3.137 (idle) and 3.118 (off) with the same stimulus, and the tree
+before the time-walk correction 7.151, 6.682, 3.273 and 3.253 mW.
 
 Per unit (mW, macros included where a unit holds them):
 
-| Unit | full | half | idle |
-|------|------|------|------|
-| encoder shared part (8 channels) | 0.960 | 0.932 | 0.005 |
-| encoder even halves | 0.533 | 0.533 | 0.005 |
-| encoder odd halves and their gates | 0.454 | 0.016 | 0.004 |
-| edge assemblers | 0.662 | 0.660 | 0.030 |
-| channel FIFOs | 0.132 | 0.132 | 0.003 |
-| channel clock gates | 0.387 | 0.387 | 0.004 |
-| table RAMs and group buffer RAM | 1.974 | 1.974 | 1.681 |
-| calibration histogram | 0.427 | 0.427 | 0.390 |
-| group buffer | 0.434 | 0.433 | 0.358 |
-| arbiter | 0.270 | 0.270 | 0.229 |
-| trigger unit | 0.225 | 0.225 | 0.225 |
-| lookup | 0.162 | 0.162 | 0.001 |
-| power controller | 0.171 | 0.171 | 0.086 |
-| register block | 0.048 | 0.048 | 0.048 |
-| coincidence unit | 0.001 | 0.001 | 0.001 |
+| Unit | full | half | idle | tot | walk |
+|------|------|------|------|-----|------|
+| encoder shared part (8 channels) | 1.019 | 0.990 | 0.005 | 1.020 | 1.020 |
+| encoder even halves | 0.538 | 0.538 | 0.005 | 0.538 | 0.538 |
+| encoder odd halves and their gates | 0.454 | 0.016 | 0.004 | 0.456 | 0.456 |
+| edge assemblers | 0.701 | 0.699 | 0.027 | 0.717 | 0.718 |
+| channel FIFOs | 0.142 | 0.142 | 0.003 | 0.146 | 0.146 |
+| clock gates (channels and RAMs) | 0.393 | 0.393 | 0.005 | 0.396 | 0.397 |
+| table RAMs and group buffer RAM | 1.973 | 1.973 | 1.681 | 2.296 | 2.296 |
+| time-walk banks (two macros) | 0.258 | 0.258 | 0.258 | 0.258 | 0.413 |
+| calibration histogram | 0.427 | 0.427 | 0.390 | 0.456 | 0.456 |
+| group buffer | 0.433 | 0.432 | 0.357 | 0.445 | 0.445 |
+| arbiter | 0.270 | 0.270 | 0.229 | 0.289 | 0.289 |
+| trigger unit | 0.225 | 0.225 | 0.225 | 0.195 | 0.195 |
+| lookup | 0.163 | 0.163 | 0.001 | 0.204 | 0.204 |
+| power controller | 0.176 | 0.176 | 0.090 | 0.177 | 0.177 |
+| register block | 0.060 | 0.060 | 0.060 | 0.060 | 0.060 |
+| time-walk unit, cells | 0.064 | 0.064 | 0.028 | 0.076 | 0.097 |
+| time-walk bank state | 0.007 | 0.007 | 0.007 | 0.008 | 0.008 |
+| merger | 0.028 | 0.028 | 0.019 | 0.031 | 0.032 |
+| formatter | 0.043 | 0.043 | 0.008 | 0.051 | 0.050 |
+| coincidence unit | 0.001 | 0.001 | 0.001 | 0.001 | 0.001 |
+
+The tot run differs from the full run in more than the edge mode. Its hits
+are calibrated, each TOT hit reads two codes from the table RAMs and the
+histogram, and its window lies in a later frame, so it is compared with the
+walk run only.
 
 The coincidence trigger at its reset source EXTERNAL was compared with the
 same RTL with the feature taken out (a scratch tree that is not part of
-the product), in the same four runs. The final RTL draws 0.003 mW more in
-the full run (7.151 against 7.148 mW) and 0.006 mW more idle, where the
-earlier RTL drew 0.126 and 0.129 mW more. The feature's 1,147 registers
+the product), in the same four runs. Before the time-walk correction the
+RTL drew 0.003 mW more in the full run (7.151 against 7.148 mW) and 0.006
+mW more idle, where the earlier RTL drew 0.126 and 0.129 mW more. The feature's 1,147 registers
 (230 in the coincidence unit, 899 in the register block for its
 configuration, pending flag and COINC_COUNT, 16 leading-edge flags and
 two bits of the trigger unit's previous-frame source) are all behind
@@ -440,9 +468,91 @@ are synthesis mapping the same logic differently in the two trees.
 
 An idle group still clocks its buffer's index, its arbiter's stamps and
 the trigger unit, which take most of the idle figure besides the macros.
-Half resolution saves 0.47 mW, almost all of the odd halves. The four
+Half resolution saves 0.47 mW, almost all of the odd halves. The six
 runs stay outside CI, because each takes many minutes in the static timing
 tool.
+
+### Time-walk correction with MODE.walk clear
+
+The runs full and idle were repeated on the tree before the time-walk
+correction (a scratch tree that is not part of the product), with the same
+stimulus and the same pulses. Per unit (mW):
+
+| Unit | full before | full now | change | idle before | idle now | change |
+|------|-------------|----------|--------|-------------|----------|--------|
+| RAM macros | 2.397 | 2.656 | +0.258 | 2.068 | 2.327 | +0.258 |
+| time-walk unit, cells | | 0.064 | +0.064 | | 0.028 | +0.028 |
+| time-walk bank state | | 0.007 | +0.007 | | 0.007 | +0.007 |
+| register block | 0.048 | 0.061 | +0.012 | 0.048 | 0.060 | +0.012 |
+| encoders, shared part | 0.960 | 1.019 | +0.058 | 0.005 | 0.005 | +0.000 |
+| edge assemblers | 0.662 | 0.701 | +0.039 | 0.030 | 0.027 | -0.003 |
+| channel FIFOs | 0.132 | 0.142 | +0.010 | 0.003 | 0.003 | +0.000 |
+| power controller | 0.171 | 0.176 | +0.005 | 0.086 | 0.090 | +0.004 |
+| lookup | 0.162 | 0.163 | +0.001 | 0.001 | 0.001 | +0.000 |
+| group buffer | 0.434 | 0.433 | -0.001 | 0.358 | 0.357 | -0.001 |
+| merger | 0.028 | 0.028 | +0.000 | 0.018 | 0.019 | +0.000 |
+| formatter | 0.043 | 0.043 | +0.000 | 0.008 | 0.008 | +0.000 |
+| clock gates | 0.387 | 0.393 | +0.006 | 0.004 | 0.005 | +0.001 |
+| coarse timer | 0.014 | 0.016 | +0.002 | 0.014 | 0.016 | +0.002 |
+| all other units | 1.713 | 1.717 | +0.004 | 0.628 | 0.626 | -0.002 |
+| total | 7.151 | 7.617 | +0.466 | 3.273 | 3.579 | +0.306 |
+
+The rise is 0.466 mW in the full run and 0.306 mW idle. The half and off
+runs rise by 0.465 and 0.306 mW against 6.682 and 3.253 mW, as full and
+idle do, and were not repeated per unit on the older tree. We trace the
+rise as follows:
+
+- The two bank macros draw 0.258 mW, of which 0.2578 mW is their leakage
+  (128.9 uW each, like every macro of the kit) and 0.6 uW the internal
+  power of their clock pins. Their clock gates stay closed, because no hit
+  is corrected, the host does not access the table and the clearing pass
+  ends before the window.
+- The time-walk unit's cells draw 64 uW in the full run and 28 uW idle.
+  Its 460 registers are the five 64-bit stages that every word passes and
+  the correction stages, which load only for a word to correct. In the
+  full run 35 uW are registers and 27 uW the 70 clock gates that synthesis
+  inserted for them, whose clock pins take the free clock in every cycle.
+  Idle, the registers draw 11 uW (leakage and the 11 registers without a
+  gate) and the gates 17 uW. The bank state adds 7 uW (3 uW of registers and
+  4 uW at its 20 gates).
+- The register block draws 12 uW more for WALK_CTRL0, WALK_CTRL1,
+  WALK_ADDR and the walk bits of MODE. These are 73 registers, nearly all
+  behind 13 gates that synthesis inserted, whose clock pins take the free
+  clock.
+- The hit record carries the walk selection from the edge assembler to the
+  group buffer, and the front-end configuration carries it from the
+  register block through the power controller and the encoder. With hits
+  this costs 58 uW in the encoders, 39 uW in the edge assemblers, 10 uW in
+  the channel FIFOs, 5 uW in the power controller and 1 uW in the lookups.
+  Most of it is in registers clocked in every cycle of an awake channel:
+  the encoder's configuration stages (8 registers a channel, see the known
+  issues) and the assembler's copies, of which the configuration and the
+  new edges load with every snapshot (14 registers and 4 inserted gates a
+  channel). Idle, the channels are gated and only the power controller's
+  4 uW remain.
+- The clock gates draw 6 uW more in the full run and 0.5 uW more idle. The
+  two bank gates take the free clock, and the channel clocks drive the
+  added registers. The coarse timer draws 2 uW more in both runs with the
+  same registers and gates, which we did not trace further. The remaining
+  few microwatts per unit, up and down, are synthesis mapping the same
+  logic differently in the two trees.
+
+### Time-walk correction with MODE.walk set
+
+The walk run draws 0.177 mW more than the tot run (8.255 against 8.078 mW,
+cells 5.094 against 5.072 mW):
+
+| Part | tot | walk | change |
+|------|-----|------|--------|
+| bank 1 macro, internal power | 0.000 | 0.155 | +0.155 |
+| time-walk unit registers | 0.041 | 0.051 | +0.010 |
+| time-walk unit logic | 0.007 | 0.016 | +0.009 |
+| time-walk unit clock gates | 0.028 | 0.032 | +0.004 |
+| clock gates of the banks | | | +0.001 |
+
+The bank in force is read once for each of the 200 corrected hits, about
+2.0 pJ a read. Bank 0 stays unclocked. Apart from these, no unit changes
+by more than 0.5 uW.
 
 ## Known issues
 
@@ -478,21 +588,32 @@ tool.
 - The synthesis constraints (`syn/constraints.sdc`) give `o_coinc` no
   output delay, so synthesis leaves that port untimed. The layout
   constraints time it.
-- Half resolution draws 0.934 of full resolution with the macros (0.901 of
+- Half resolution draws 0.938 of full resolution with the macros (0.905 of
   the cells), against at most 0.70. The odd encoder halves fall from 0.45
   to 0.02 mW, but the saving of half resolution lies mostly in the delay
   line and its sampling flops, outside this netlist, and the back end
   handles the same hits in both resolutions. The target is out of reach
   for a design that gates its logic on activity.
-- Idle channels draw 0.458 of the 8 MHz figure with the macros (0.253 of
-  the cells), against at most 0.20. Each of the kit's 16 fake RAM macros
-  leaks 129 uW whatever its size, 2.07 mW in all, which alone is 0.29 of
+- Idle channels draw 0.470 of the 8 MHz figure with the macros (0.252 of
+  the cells), against at most 0.20. Each of the kit's 18 fake RAM macros
+  leaks 129 uW whatever its size, 2.32 mW in all, which alone is 0.30 of
   the full figure, so the ratio with the macros cannot be met. The cells'
-  idle power is 1.20 mW against 1.07 mW in release 1.0, while the full
-  figure fell from 5.22 to 4.75 mW. Most of the idle cell power is in
-  the group buffers, the arbiters, the trigger unit and the histogram,
-  which keep the free clock. Release 1.0 has no per-unit idle figures, so
-  the rise was not traced unit by unit.
+  idle power is 1.25 mW against 1.07 mW in release 1.0 and 1.20 mW before
+  the time-walk correction, while the full figure fell from 5.22 to 4.96
+  mW. Most of the idle cell power is in the group buffers, the arbiters,
+  the trigger unit and the histogram, which keep the free clock. Release
+  1.0 has no per-unit idle figures, so the rise since then was not traced
+  unit by unit. The rise of the time-walk correction is traced in the
+  power section.
+- The encoder's configuration stages are clocked in every cycle of an
+  awake channel. Each stage loads only when its input differs from it,
+  which leaves the same value as loading it always, so synthesis drops the
+  enable and inserts no gate for these 100 registers a channel. The walk
+  selection's 8 registers a channel added 58 uW at 8 MHz, so the stages
+  take an estimated 0.7 mW of the encoders' shared 1.02 mW. A clock gate
+  of their own, open while any stage differs from the one before it, would
+  remove that share. It changes every power figure and was neither built
+  nor measured.
 - `make ci` takes 47 minutes on eight cores, against the half hour it aims
   at, and took 105 minutes on two pinned cores while the other six were
   loaded, which is inside the two hours of CI but not well inside. The
