@@ -394,28 +394,30 @@ and the equivalence check 8.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-| Line coverage of the RTL | at least 90% | 96.2% (2,340 of 2,433 lines) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.5% (2,815 of 2,916 branches) | `make coverage` |
+| Line coverage of the RTL | at least 90% | 96.4% (2,597 of 2,695 lines) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.7% (3,127 of 3,233 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction (among them the time-walk unit's order and once-only passage, the time-walk banks' busy rule, the table store's, the coincidence unit's, the stamp order of the edge assembler and the lost counts of both readouts), the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 70 rows: 63 killed, 6 proved equivalent, 1 waived | `make mutants` |
-| `make ci` on eight cores | half an hour | 47 minutes, every check passing | `.ci/run` |
-| `make ci` on two cores | well inside two hours | 105 minutes with the other six cores loaded, every check passing | `JOBS=2 taskset -c 0,1 .ci/run` |
+| `make ci` on eight cores | half an hour | 51 minutes with one other job on the machine, every check passing but one stale mutant row, since removed (below) | `.ci/run` |
+| `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
 
 `make coverage` fails below 90% of lines or branches and on any cover
 point that no run hits, and it runs in `make ci`. The coverage report
 (`build/test/coverage.txt`) gives the figure per unit. Every unit is at or
 above 90% except `tw_coarse_timer` (67.9% of lines), `tw_formatter`
-(75.0%) and `tw_edge_assembler` (89.2%), whose missed lines are mostly
+(75.0%) and `tw_edge_assembler` (89.5%), whose missed lines are mostly
 property declarations of the assertion sections and the formatter's CRC
-matrix functions, which run at elaboration. `tw_coinc` is at 100%. No exclusion
+matrix functions, which run at elaboration. `tw_coinc`, `tw_walk` and
+`tw_walk_busy` are at 100%. No exclusion
 is used (`dv/coverage/exclusions.tsv` would hold one with its reason), and
 the cover points with the run that hits each are in
 `dv/coverage/cover_points.tsv`. The proofs, what each covers and assumes,
 and their depths are in `dv/formal/README.rst`.
 
-The coverage, proof and mutant figures are those of the two-core
-`.ci/run` below, on the final RTL. Each simulator's job of a run removes
+The coverage and proof figures are those of the eight-core `.ci/run`
+below, on the final RTL, and the mutant figures those of its mutant step
+run again after the stale row left the table. Each simulator's job of a run removes
 and writes only its own outputs, and the coverage step fails, naming the
 run, when a Verilator run of a bench built with counters has left no
 coverage file, so every run is counted. The benches built without counters
@@ -428,26 +430,26 @@ mutated copy with the unit's whole hierarchy read, and d1-23 is waived as
 equivalent, as `dv/mutants/README.rst` describes. `make mutants` fails on
 any other survivor.
 
-On two cores, `JOBS=2 taskset -c 0,1 bash .ci/run` on a clean clone of the
-final tree with an empty HOME took 105 minutes (6,311 s), with all 573
-checks passing: lint, elab and the 14 proofs 5 minutes (the longest proof,
-`events_span`, 233 s), the 472 test runs 90 minutes, coverage 10 s and
-the mutants 10 minutes. The other six cores of the eight-core machine
-were running synthesis, power and proof jobs at a load average of 4 to 8
-throughout, and the jobs took 1.7 times as long as the same jobs had taken
-in the run that `tools/test_times.tsv` records. That run, pinned the same
-way on the tree with the coverage fix but before the shared eight-channel
-build and the later tests and proofs, took 74 minutes (4,419 s, 538
-checks passing). Before the fix the same measurement had taken about 106
-minutes and failed its coverage step. We have not measured the final tree
-on two cores with the rest of the machine idle.
-
 On eight cores, `bash .ci/run` on a clean clone of the final tree with an
-empty HOME took 47 minutes (2,813 s), again with all 573 checks passing:
-lint, elab and the proofs 5 minutes (`events_span` 279 s), the test runs 36
-minutes, coverage 10 s and the mutants 6 minutes. The test step there is
-bound by its total work rather than by one long path, and its jobs took
-about twice the core-seconds of `tools/test_times.tsv`.
+empty HOME took 51 minutes (3,086 s), while a power run kept one other
+core busy: lint, elab and the 16 proofs 4 minutes (`events_span` 235 s),
+the 520 test runs and coverage 41 minutes, and the mutants 6 minutes. 637
+checks passed and one failed. The bank state fix had moved the line of
+mutant row d16-12, and the runner refused the row as stale (its text no
+longer on its line), as it must. The line is gone, so the row left the
+table, and `make mutants` was run again on the same clone with the
+updated table: all 70 rows passed (63 killed, 6 proved equivalent, 1
+waived) in 287 s. The tree before the time-walk correction took 47
+minutes the same way.
+
+On two cores the final tree was not measured as a whole. `make test
+coverage JOBS=2`, pinned to two cores while the other six ran synthesis,
+layout, power and proof jobs at a load average of 7 to 16, took 102
+minutes (6,130 s) for the 514 runs of the tree before the last tests were
+added, so `make ci` on two cores would pass two hours on such a machine.
+The tree before the time-walk correction took 105 minutes for all of
+`make ci` on two cores loaded the same way. `tools/test_times.tsv`
+records the job times of that two-core test run.
 
 ## Power
 
@@ -694,12 +696,12 @@ by more than 0.5 uW.
   of their own, open while any stage differs from the one before it, would
   remove that share. It changes every power figure and was neither built
   nor measured.
-- `make ci` takes 47 minutes on eight cores, against the half hour it aims
-  at, and took 105 minutes on two pinned cores while the other six were
-  loaded, which is inside the two hours of CI but not well inside. The
-  final tree was not measured on two cores of an otherwise idle machine.
-  Every run keeps its seed, load, length and checks in both simulators,
-  and the 472 runs carry most of the cost.
+- `make ci` takes 51 minutes on eight cores, against the half hour it
+  aims at. On two cores its test and coverage steps alone took 102
+  minutes on a loaded machine, so the whole of `make ci` would pass the
+  two hours of CI there. Every run keeps its seed, load, length and checks
+  in both simulators, and the 520 runs carry most of the cost. The final
+  tree was not measured on two cores.
 - "Every accepted hit leaves exactly once" is proved from the channel FIFO
   write to the merger's output at reduced sizes (a 16-entry buffer, a
   4-slot index of 1,024 cycles). The lost counts are proved without bound
