@@ -259,15 +259,15 @@ counters for the reason given in their `coverage_off` file.
 
 `walk_measure` runs two channels of the two-channel top in TOT mode. One
 channel sees pulses whose leading edge is delayed by a smooth function of
-their random width, A s / (w + s), the other the same pulses without walk.
+their random width, A s / (w + s), and the other is the reference.
 The bench programs one bank with the function's values at the segment
 ends, and `dv/tb/walk_measure/check.py` computes the piecewise-linear
 fit's error over each segment with NumPy and checks the mean of every
 segment with at least 20 pairs, before and after correction, against the
 walk and against the fit error. The fit error is largest in the first
 segment, where the function is steepest (mean -59.5 LSB, at most 90.3
-LSB), and below 5 LSB from the fourth segment on. The measurement's own
-RMS error is 20.9 LSB, because the two tables come from 2^14 codes only.
+LSB), and its mean stays below 5 LSB from the fourth segment on. The
+measurement's own RMS error is 20.9 LSB, with tables from 2^14 codes.
 
 The hit-loss, trailer and 8-channel triggered figures are release 1.0's
 runs in the simulator of record, and the same runs pass on this release
