@@ -399,7 +399,7 @@ and the equivalence check 8.
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction (among them the time-walk unit's order and once-only passage, the time-walk banks' busy rule, the table store's, the coincidence unit's, the stamp order of the edge assembler and the lost counts of both readouts), the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 70 rows: 63 killed, 6 proved equivalent, 1 waived | `make mutants` |
-| `make ci` on eight cores | half an hour | 51 minutes with one other job on the machine, every check passing but one stale mutant row, since removed (below) | `.ci/run` |
+| `make ci` on eight cores | half an hour | 35 minutes, all 637 checks passing | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
 
 `make coverage` fails below 90% of lines or branches and on any cover
@@ -439,8 +439,10 @@ mutant row d16-12, and the runner refused the row as stale (its text no
 longer on its line), as it must. The line is gone, so the row left the
 table, and `make mutants` was run again on the same clone with the
 updated table: all 70 rows passed (63 killed, 6 proved equivalent, 1
-waived) in 287 s. The tree before the time-walk correction took 47
-minutes the same way.
+waived) in 287 s. A second `bash .ci/run` on a clean clone of the
+landed tree, with the machine otherwise idle, then passed all 637 checks
+in 35 minutes (2,110 s). The tree before the time-walk correction took 47
+minutes the same way on a loaded machine.
 
 On two cores the final tree was not measured as a whole. `make test
 coverage JOBS=2`, pinned to two cores while the other six ran synthesis,
@@ -696,8 +698,8 @@ by more than 0.5 uW.
   of their own, open while any stage differs from the one before it, would
   remove that share. It changes every power figure and was neither built
   nor measured.
-- `make ci` takes 51 minutes on eight cores, against the half hour it
-  aims at. On two cores its test and coverage steps alone took 102
+- `make ci` takes 35 minutes on eight cores of an idle machine (51 with
+  one other job running), against the half hour it aims at. On two cores its test and coverage steps alone took 102
   minutes on a loaded machine, so the whole of `make ci` would pass the
   two hours of CI there. Every run keeps its seed, load, length and checks
   in both simulators, and the 520 runs carry most of the cost. The final
