@@ -1,0 +1,636 @@
+Implementation
+==============
+
+The full design of 64 channels is synthesized and timed at the ASAP7 slow
+corner and 575 MHz (``make synth``). The layout build is the eight-channel
+design, which ``make pnr`` synthesizes, places, routes and checks, and whose
+netlist ``make power`` measures. Which tool runs each step, its settings and
+its log excerpts are described in Tools.
+
+Synthesis
+---------
+
+Both runs below are of the final RTL. The worst and total slack of each
+build and the layout estimate are given in Tewkesbury-TDC, section Measured
+results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 64 channels (``make synth``)
+     - 8 channels (``make synth-layout``)
+   * - Cells
+     - 753,410
+     - 113,040
+   * - Registers
+     - 148,755
+     - 25,500
+   * - Area (um^2)
+     - 151,017
+     - 23,212
+   * - Register bits behind clock gates
+     - 96.5%
+     - 96.3%
+   * - Worst / total slack by ideal clocks, tree before the time-walk
+       correction
+     - -53.8 / -5,311 ps (205 failing endpoints)
+     - -74.0 / -13,164 ps (305 failing endpoints)
+
+What the time-walk feature adds in cells and registers, and how the
+register block's access errors were taken off its select decode, is given
+in Tools, sections Timing and Time-walk paths.
+
+Timing
+~~~~~~
+
+The figures by ideal clocks count wires by fan-out alone with no buffering,
+so nets of high fan-out dominate them, and the eight-channel layout meets
+the clock at both corners. How we read the two figures of a run is given in
+Tools, section Timing.
+
+At 64 channels the failing endpoints fall into four families, none of them
+in the time-walk unit. The APB write strobe into the lost counters' clock
+gates (the worst path) and the reset into the channel FIFOs are fan-out that
+buffering serves. The arbiter's oldest-stamp compares (two 15-bit compares
+in series) and the trigger unit's distance into its room flag (-89.0 ps)
+are logic depth.
+
+At eight channels they are the reset into one channel FIFO and the
+time-walk unit's 13 x 9 slope multiply, a ripple of about 20 adders in one
+stage. Two attempts at the unit's timing came before this miss. Splitting
+the multiply across the table stage passed at eight channels but failed
+stage 2 by 133 ps at 64, and a sixth stage would change the latency that the
+specification states. The same logic fails in one build and passes in the
+other.
+
+Runs of two trees that differ by a few lines in one unit moved the worst
+slack of unchanged units by up to 100 ps, so these figures are noisy. The
+latest path of the layout estimate in both builds is the time-walk unit's
+table address, from the merger's word register through the base
+subtraction and the segment shift into the bank's macro.
+
+Layout
+------
+
+``make pnr`` synthesizes the eight-channel build, places and routes it under
+the stock OpenROAD flow scripts for ASAP7 with the settings in
+``syn/pnr/``, checks the reports, and proves the routed netlist equal to the
+RTL. The settings are one ``config.mk``, one SDC with separate minimum and
+maximum delays on every port, and the macro placement script. The flow
+itself, the report check and the earlier runs are described in Tools,
+section Layout.
+
+Floorplan
+~~~~~~~~~
+
+The floorplan is fixed, so a change of the netlist moves no macro. The die
+is 190.08 x 313.92 um. ``syn/pnr/place_macros.tcl`` stands the 18 macros in
+a spine of two columns back to back in the middle of the core, found by
+master and sorted by hierarchical name.
+
+- The seven register files and the first time-walk bank face west, and the
+  nine table RAMs and the second bank east.
+- Each pin edge faces a channel of 12.96 um that holds no rows (270 M5
+  tracks for the 212 pins of a register file).
+- Only the back edges, with the register files' rails, face each other. No
+  macro is mirrored about the x axis, and the west column's pin edge sits
+  just east of an M5 track.
+- The first time-walk bank (256 x 32) fills the last 42 um of the west
+  column, and the second stands above the table RAMs in the east column,
+  which keeps 36 um.
+
+The register files stay covered on M4 before detailed routing, because
+without the cover the router left 2,259 violations along their pin edges on
+this floorplan. The layout check fails on a macro that is not fixed,
+overlaps another or stands in an orientation other than R0 or MY. Hold is
+repaired with 50 ps in hand, because the extracted clock tree reaches the
+output registers earlier at the fast corner than the estimate that repair
+works on.
+
+Results
+~~~~~~~
+
+The slacks, the router's violations, the equivalence check and the gate
+runs are given in Tewkesbury-TDC, section Measured results. The run also
+gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Utilization of the core
+     - 46.8% (20,987 um^2 of cells, 5,919 um^2 of macros)
+   * - Cells after layout
+     - 161,195 (taps included, fill left out)
+
+These are the figures of the final RTL. The router reports its one
+violation as a short between a signal wire and the M4 obstruction that
+covers the group buffer's first register file, 21 nm inside the macro's west
+edge at (81.23, 20.30) um. A run of the tree before the bank state fix, with
+the register block as it is now, left the same violation at the same place.
+The run of the same floorplan on the tree before the register block's two
+time-walk changes and the bank state fix routed with no violation, met setup
+and hold at both corners, and its routed netlist was equivalent, with
+``make gate`` passing on both netlists. Its figures are those of the
+time-walk runs in Tools, section Layout.
+
+The final run took 19 minutes on two cores of a shared machine, of which
+the layout took 11 and the equivalence check 8.
+
+Power
+-----
+
+``make power`` measures the eight-channel netlist at the typical corner.
+The netlist is synthesized with every module kept, so that each cell belongs
+to its unit. The simulator runs it with the kit's cell models, a testbench
+configures the block over APB and drives snapshots from the delay-line
+model, and OpenSTA turns the activity of a 1,500-cycle window into power.
+The window starts 600 cycles after the first frame boundary, where the
+configuration takes effect. The tool commands are given in Tools, section
+Power.
+
+Every run sets PWR_CTRL.idle_gate with idle_cycles at 64 and leaves
+COINC_CTRL.source at EXTERNAL. The runs without hits read GATED_LO at the
+window start and fail unless every channel's gate is closed. The first four
+runs keep the stimulus and window of release 1.0. No table is complete
+within these four runs, so their hits leave RAW.
+
+The tot and walk runs send the same Poisson pulses in TOT mode, with
+calibrated hits, so that the time-walk correction has words to correct:
+
+- The testbench first calibrates every channel in turn (Tools, section
+  Power), and the traffic starts at the frame boundary after the last swap.
+- Bank 1 holds a falling correction per channel (base 4,096 LSBs, shift 11,
+  offsets from 3,200 to 3,480 LSBs at the base, falling to a few hundred at
+  the widest pulses), and both runs put it in force. Only MODE.walk differs
+  between them.
+- Both runs fail if a hit word of the traffic leaves RAW. The walk run fails
+  unless at least half of its hit words carry WALK, and the others fail if
+  any does. In the walk run all 200 hit words of the traffic were corrected.
+
+Runs
+~~~~
+
+All figures are of the final RTL. The requirement's figure is the total
+with the macros, and the ratios against the two targets are given in
+Tewkesbury-TDC, section Measured results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Total with macros (mW)
+     - Cells (mW)
+   * - full
+     - Poisson pulses at 8 MHz on every channel, full resolution, LEAD
+     - 7.617
+     - 4.961
+   * - half
+     - the same in half resolution
+     - 7.147
+     - 4.492
+   * - idle
+     - every channel enabled, no hits
+     - 3.579
+     - 1.252
+   * - off
+     - every channel disabled
+     - 3.559
+     - 1.233
+   * - tot
+     - the full run's pulses in TOT mode, calibrated, MODE.walk clear
+     - 8.078
+     - 5.072
+   * - walk
+     - the same with MODE.walk set
+     - 8.255
+     - 5.094
+
+Against the full run, off draws 0.467 with the macros (0.248 of the cells),
+for which no target is stated, and tot and walk draw 1.061 and 1.084 (1.022
+and 1.027 of the cells). Release 1.0 measured 7.618 mW (full), 7.148 (half),
+3.137 (idle) and 3.118 (off) with the same stimulus, and the tree before the
+time-walk correction 7.151, 6.682, 3.273 and 3.253 mW.
+
+Per unit (mW, macros included where a unit holds them):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - full
+     - half
+     - idle
+     - tot
+     - walk
+   * - encoder shared part (8 channels)
+     - 1.019
+     - 0.990
+     - 0.005
+     - 1.020
+     - 1.020
+   * - encoder even halves
+     - 0.538
+     - 0.538
+     - 0.005
+     - 0.538
+     - 0.538
+   * - encoder odd halves and their gates
+     - 0.454
+     - 0.016
+     - 0.004
+     - 0.456
+     - 0.456
+   * - edge assemblers
+     - 0.701
+     - 0.699
+     - 0.027
+     - 0.717
+     - 0.718
+   * - channel FIFOs
+     - 0.142
+     - 0.142
+     - 0.003
+     - 0.146
+     - 0.146
+   * - clock gates (channels and RAMs)
+     - 0.393
+     - 0.393
+     - 0.005
+     - 0.396
+     - 0.397
+   * - table RAMs and group buffer RAM
+     - 1.973
+     - 1.973
+     - 1.681
+     - 2.296
+     - 2.296
+   * - time-walk banks (two macros)
+     - 0.258
+     - 0.258
+     - 0.258
+     - 0.258
+     - 0.413
+   * - calibration histogram
+     - 0.427
+     - 0.427
+     - 0.390
+     - 0.456
+     - 0.456
+   * - group buffer
+     - 0.433
+     - 0.432
+     - 0.357
+     - 0.445
+     - 0.445
+   * - arbiter
+     - 0.270
+     - 0.270
+     - 0.229
+     - 0.289
+     - 0.289
+   * - trigger unit
+     - 0.225
+     - 0.225
+     - 0.225
+     - 0.195
+     - 0.195
+   * - lookup
+     - 0.163
+     - 0.163
+     - 0.001
+     - 0.204
+     - 0.204
+   * - power controller
+     - 0.176
+     - 0.176
+     - 0.090
+     - 0.177
+     - 0.177
+   * - register block
+     - 0.060
+     - 0.060
+     - 0.060
+     - 0.060
+     - 0.060
+   * - time-walk unit, cells
+     - 0.064
+     - 0.064
+     - 0.028
+     - 0.076
+     - 0.097
+   * - time-walk bank state
+     - 0.007
+     - 0.007
+     - 0.007
+     - 0.008
+     - 0.008
+   * - merger
+     - 0.028
+     - 0.028
+     - 0.019
+     - 0.031
+     - 0.032
+   * - formatter
+     - 0.043
+     - 0.043
+     - 0.008
+     - 0.051
+     - 0.050
+   * - coincidence unit
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.001
+
+The tot run differs from the full run in more than the edge mode. Its hits
+are calibrated, each TOT hit reads two codes from the table RAMs and the
+histogram, and its window lies in a later frame, so it is compared with the
+walk run only.
+
+Half resolution saves 0.47 mW, almost all of it in the odd halves. The
+saving of half resolution lies mostly in the delay line and its sampling
+flops, outside this netlist, and the back end handles the same hits in both
+resolutions.
+
+An idle group still clocks its buffer's index, its arbiter's stamps and the
+trigger unit, which take most of the idle figure besides the macros. Most
+of the idle cell power is in the group buffers, the arbiters, the trigger
+unit and the histogram, which keep the free clock. Each of
+the kit's 18 fake RAM macros leaks 129 uW whatever its size, 2.32 mW in all,
+which alone is 0.30 of the full figure. The cells' idle power is 1.25 mW
+against 1.07 mW in release 1.0 and 1.20 mW before the time-walk correction,
+while the full figure of the cells fell from 5.22 to 4.96 mW. Release 1.0
+has no per-unit idle figures, so the rise since then was not traced unit by
+unit.
+
+The six runs stay outside CI, because each takes many minutes in the static
+timing tool.
+
+Coincidence trigger at EXTERNAL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coincidence trigger at its reset source EXTERNAL was compared with the
+same RTL with the feature taken out (a scratch tree that is not part of the
+product), in the same four runs. Before the time-walk correction the RTL
+drew 0.003 mW more in the full run (7.151 against 7.148 mW) and 0.006 mW
+more idle, where the earlier RTL drew 0.126 and 0.129 mW more.
+
+The feature's 1,147 registers are all behind gates that synthesis inserted:
+230 in the coincidence unit, 899 in the register block for its
+configuration, pending flag and COINC_COUNT, 16 leading-edge flags and two
+bits of the trigger unit's previous-frame source. None of the feature's
+signals changes in the window except the free clock inputs of its three
+clock gates. The added cells draw 1.9 uW, of which 0.5 uW is leakage,
+0.7 uW is at the three gates' clock pins, and the rest is one transition
+per net that the activity file counts at its end. The remaining few
+microwatts per unit, up and down, are synthesis mapping the same logic
+differently in the two trees.
+
+Time-walk correction with MODE.walk clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs full and idle were repeated on the tree before the time-walk
+correction (a scratch tree that is not part of the product), with the same
+stimulus and the same pulses. Per unit (mW):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - full before
+     - full now
+     - change
+     - idle before
+     - idle now
+     - change
+   * - RAM macros
+     - 2.397
+     - 2.656
+     - +0.258
+     - 2.068
+     - 2.327
+     - +0.258
+   * - time-walk unit, cells
+     -
+     - 0.064
+     - +0.064
+     -
+     - 0.028
+     - +0.028
+   * - time-walk bank state
+     -
+     - 0.007
+     - +0.007
+     -
+     - 0.007
+     - +0.007
+   * - register block
+     - 0.048
+     - 0.061
+     - +0.012
+     - 0.048
+     - 0.060
+     - +0.012
+   * - encoders, shared part
+     - 0.960
+     - 1.019
+     - +0.058
+     - 0.005
+     - 0.005
+     - +0.000
+   * - edge assemblers
+     - 0.662
+     - 0.701
+     - +0.039
+     - 0.030
+     - 0.027
+     - -0.003
+   * - channel FIFOs
+     - 0.132
+     - 0.142
+     - +0.010
+     - 0.003
+     - 0.003
+     - +0.000
+   * - power controller
+     - 0.171
+     - 0.176
+     - +0.005
+     - 0.086
+     - 0.090
+     - +0.004
+   * - lookup
+     - 0.162
+     - 0.163
+     - +0.001
+     - 0.001
+     - 0.001
+     - +0.000
+   * - group buffer
+     - 0.434
+     - 0.433
+     - -0.001
+     - 0.358
+     - 0.357
+     - -0.001
+   * - merger
+     - 0.028
+     - 0.028
+     - +0.000
+     - 0.018
+     - 0.019
+     - +0.000
+   * - formatter
+     - 0.043
+     - 0.043
+     - +0.000
+     - 0.008
+     - 0.008
+     - +0.000
+   * - clock gates
+     - 0.387
+     - 0.393
+     - +0.006
+     - 0.004
+     - 0.005
+     - +0.001
+   * - coarse timer
+     - 0.014
+     - 0.016
+     - +0.002
+     - 0.014
+     - 0.016
+     - +0.002
+   * - all other units
+     - 1.713
+     - 1.717
+     - +0.004
+     - 0.628
+     - 0.626
+     - -0.002
+   * - total
+     - 7.151
+     - 7.617
+     - +0.466
+     - 3.273
+     - 3.579
+     - +0.306
+
+The half and off runs rise by 0.465 and 0.306 mW against 6.682 and 3.253
+mW, as full and idle do, and were not repeated per unit on the older tree.
+We trace the rise as follows:
+
+- The two bank macros draw 0.258 mW, of which 0.2578 mW is their leakage
+  (128.9 uW each, like every macro of the kit) and 0.6 uW the internal
+  power of their clock pins. Their clock gates stay closed, because no hit
+  is corrected, the host does not access the table and the clearing pass
+  ends before the window.
+- The time-walk unit's cells draw 64 uW in the full run and 28 uW idle.
+  Its 460 registers are the five 64-bit stages that every word passes and
+  the correction stages, which load only for a word to correct. In the
+  full run 35 uW are registers and 27 uW the 70 clock gates that synthesis
+  inserted for them, whose clock pins take the free clock in every cycle.
+  Idle, the registers draw 11 uW (leakage and the 11 registers without a
+  gate) and the gates 17 uW. The bank state adds 7 uW (3 uW of registers
+  and 4 uW at its 20 gates).
+- The register block draws 12 uW more for WALK_CTRL0, WALK_CTRL1, WALK_ADDR
+  and the walk bits of MODE. These are 73 registers, nearly all behind 13
+  gates that synthesis inserted, whose clock pins take the free clock.
+- The hit record carries the walk selection from the edge assembler to the
+  group buffer, and the front-end configuration carries it from the
+  register block through the power controller and the encoder. With hits
+  this costs 58 uW in the encoders, 39 uW in the edge assemblers, 10 uW in
+  the channel FIFOs, 5 uW in the power controller and 1 uW in the lookups.
+  Most of it is in registers clocked in every cycle of an awake channel:
+  the encoder's configuration stages (8 registers a channel, see section
+  Gating) and the assembler's copies, of which the configuration and the
+  new edges load with every snapshot (14 registers and 4 inserted gates a
+  channel). Idle, the channels are gated and only the power controller's
+  4 uW remain.
+- The clock gates draw 6 uW more in the full run and 0.5 uW more idle. The
+  two bank gates take the free clock, and the channel clocks drive the
+  added registers. The coarse timer draws 2 uW more in both runs with the
+  same registers and gates, which we did not trace further. The remaining
+  few microwatts per unit, up and down, are synthesis mapping the same
+  logic differently in the two trees.
+
+Time-walk correction with MODE.walk set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walk run draws 0.177 mW more than the tot run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - tot
+     - walk
+     - change
+   * - bank 1 macro, internal power
+     - 0.000
+     - 0.155
+     - +0.155
+   * - time-walk unit registers
+     - 0.041
+     - 0.051
+     - +0.010
+   * - time-walk unit logic
+     - 0.007
+     - 0.016
+     - +0.009
+   * - time-walk unit clock gates
+     - 0.028
+     - 0.032
+     - +0.004
+   * - clock gates of the banks
+     -
+     -
+     - +0.001
+
+The bank in force is read once for each of the 200 corrected hits, about
+2.0 pJ a read. Bank 0 stays unclocked. Apart from these, no unit changes by
+more than 0.5 uW.
+
+Gating
+------
+
+The gates that the block has and when each opens are specified in the
+interface specification, section Power, and in the power subsections of
+Coincidence trigger and Time-walk correction. These are the choices behind
+them:
+
+- Every register bank that loads on an enable is clocked through a clock
+  gate, and no register outside the encoder loads in a quiet cycle of an
+  awake channel. The edge assembler's tracking state loads only on
+  snapshots with a transition or a level change, and record registers load
+  on valid records. Synthesis inserts the gates of enabled banks (Tools,
+  section Synthesis).
+- The encoder is built as an even-tap and an odd-tap half from its input,
+  and full resolution adds the halves' counts. In half resolution the odd
+  taps are masked and the odd half's clock is closed (241 register bits of
+  a 384-tap channel).
+- Each channel FIFO holds its entries behind one gate of its own.
+- Every RAM macro is clocked only in the cycles it is read or written. The
+  group buffer RAM's write port is clocked behind the group clock, so an
+  idle group toggles none of its gates. Its read port, the calibration
+  tables and the histogram keep the free clock, because the buffer scans
+  and the engine run while a group is closed.
+- The trigger unit holds its registers while the block is triggerless and
+  its queue is drained.
+- The group's leading-edge flag gate of the coincidence trigger takes the
+  free clock. Clocking it from the group clock would save most of the
+  0.7 uW at the three gates' clock pins, but puts one gate behind another.
+
+The encoder's configuration stages are clocked in every cycle of an awake
+channel. Each stage loads only when its input differs from it, which leaves
+the same value as loading it always, so synthesis drops the enable and
+inserts no gate for these 100 registers a channel. The walk selection's 8
+registers a channel added 58 uW at 8 MHz, so the stages take an estimated
+0.7 mW of the encoders' shared 1.02 mW. A clock gate of their own, open
+while any stage differs from the one before it, would remove that share. It
+changes every power figure and was neither built nor measured.
