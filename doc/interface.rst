@@ -1169,6 +1169,12 @@ have one wait state: ``o_pready`` is low in the first access cycle and high
 in the second. A WALK_DATA read that succeeds has two. ``i_pprot`` is ignored. Byte strobes apply to read-write
 fields. Unused bits read as 0 and ignore writes.
 
+The block takes a transfer's address, direction, write data and strobes in
+its setup cycle, as APB4 holds them from setup to the end of the access,
+and an access cycle must follow every setup cycle. A write takes effect at
+the rising edge that ends its access cycle, so a read or write that follows
+it, back to back or later, sees the written value.
+
 ``o_pslverr`` is set, with ``o_pready``, for an unmapped address, an address
 that is not a multiple of four, a STAT_LOST entry of a channel the build
 does not have, a write to a read-only register, and the WALK_CTRL and

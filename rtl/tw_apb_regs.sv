@@ -229,6 +229,13 @@ module tw_apb_regs #(
   // Writes are ready in the first access cycle. Reads wait one cycle, in
   // which the read mux is registered. A WALK_DATA read waits one more for
   // the table RAM.
+  //
+  // The setup cycle registers everything that the access cycle acts on: the
+  // select, the kind of transfer, and a write's data and strobes, which APB4
+  // holds from setup to the end of the access. A write then takes effect at
+  // the end of its access cycle as before, but its enables and data come
+  // from flops, so no APB input reaches a counter, a register's enable or a
+  // clock gate in the access cycle.
   reg_sel_e access_sel;
   logic access_error;
   logic walk_error;
@@ -242,6 +249,10 @@ module tw_apb_regs #(
   logic read_stage;
   logic walk_read_issue;
   logic walk_read_wait_r;
+  logic setup_read_r;
+  logic setup_write_r;
+  logic [DATA_W-1:0] wdata_r;
+  logic [DATA_W/8-1:0] wstrb_r;
 
   logic [ADDR_W-1:0] word_address;
 
@@ -279,22 +290,39 @@ module tw_apb_regs #(
     else if (i_psel && !i_penable) walk_error_r <= walk_error;
   end
 
-  assign walk_read_issue = i_psel && i_penable && !i_pwrite && !pready_r && !walk_read_wait_r
-      && (sel_r == SEL_WALK_DATA);
+  // An access cycle follows every setup cycle, so the first access cycle of
+  // a read or write is the cycle after its setup. A read's wait states are
+  // that cycle and, for WALK_DATA, the cycle of the RAM read after it.
+  assign walk_read_issue = setup_read_r && (sel_r == SEL_WALK_DATA);
   assign pready_nxt = i_psel && ((!i_penable && i_pwrite) || (i_penable && !pready_r
       && !walk_read_issue));
-  assign read_stage = i_psel && i_penable && !i_pwrite && !pready_r;
-  assign write_fire = i_psel && i_penable && i_pwrite && pready_r && !pslverr_r;
+  assign read_stage = setup_read_r || walk_read_wait_r;
+  assign write_fire = setup_write_r && !pslverr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pready_r  <= 1'b0;
       pslverr_r <= 1'b0;
       walk_read_wait_r <= 1'b0;
+      setup_read_r <= 1'b0;
+      setup_write_r <= 1'b0;
     end else begin
       pready_r  <= pready_nxt;
       pslverr_r <= pready_nxt && access_error;
       walk_read_wait_r <= walk_read_issue;
+      setup_read_r <= i_psel && !i_penable && !i_pwrite;
+      setup_write_r <= i_psel && !i_penable && i_pwrite;
+    end
+  end
+
+  // Write data and strobes of the setup cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdata_r <= '0;
+      wstrb_r <= '0;
+    end else if (i_psel && !i_penable && i_pwrite) begin
+      wdata_r <= i_pwdata;
+      wstrb_r <= i_pstrb;
     end
   end
 
@@ -350,13 +378,13 @@ module tw_apb_regs #(
     merged_word = '0;
     case (sel_r)
       SEL_CH_EN_LO: begin
-        ch_en_merged[31:0] = merge(shadow_r.ch_en[31:0], i_pwdata, i_pstrb);
+        ch_en_merged[31:0] = merge(shadow_r.ch_en[31:0], wdata_r, wstrb_r);
       end
       SEL_CH_EN_HI: begin
-        ch_en_merged[63:32] = merge(shadow_r.ch_en[63:32], i_pwdata, i_pstrb);
+        ch_en_merged[63:32] = merge(shadow_r.ch_en[63:32], wdata_r, wstrb_r);
       end
       SEL_MODE: begin
-        merged_word = merge(mode_word, i_pwdata, i_pstrb);
+        merged_word = merge(mode_word, wdata_r, wstrb_r);
         shadow_nxt.readout = readout_e'(merged_word[MODE_READOUT_BIT]);
         shadow_nxt.edge_mode = (merged_word[MODE_EDGES_LSB+:2] == 2'd3) ? EMODE_LEAD
             : edge_mode_e'(merged_word[MODE_EDGES_LSB+:2]);
@@ -365,11 +393,11 @@ module tw_apb_regs #(
         shadow_nxt.walk.bank = merged_word[MODE_WALK_BANK_BIT];
       end
       SEL_TOT_MAX: begin
-        merged_word = merge(32'(shadow_r.tot_max), i_pwdata, i_pstrb);
+        merged_word = merge(32'(shadow_r.tot_max), wdata_r, wstrb_r);
         shadow_nxt.tot_max = merged_word[TOT_CYC_W-1:0];
       end
       SEL_TDL_SPAN: begin
-        merged_word = merge(32'(shadow_r.tdl_span), i_pwdata, i_pstrb);
+        merged_word = merge(32'(shadow_r.tdl_span), wdata_r, wstrb_r);
         span = merged_word[8:0];
         if (span < 9'(SPAN_MIN)) begin
           span = 9'(SPAN_MIN);
@@ -379,15 +407,15 @@ module tw_apb_regs #(
         shadow_nxt.tdl_span = span;
       end
       SEL_TRIG_LAT: begin
-        merged_word = merge(32'(written_r.trig_lat), i_pwdata, i_pstrb);
+        merged_word = merge(32'(written_r.trig_lat), wdata_r, wstrb_r);
         written_nxt.trig_lat = merged_word[TRIG_LAT_W-1:0];
       end
       SEL_TRIG_WIN: begin
-        merged_word = merge(32'(written_r.trig_win), i_pwdata, i_pstrb);
+        merged_word = merge(32'(written_r.trig_win), wdata_r, wstrb_r);
         written_nxt.trig_win = merged_word[TRIG_WIN_W-1:0];
       end
       SEL_CAL_CTRL: begin
-        merged_word = merge(cal_ctrl_word, i_pwdata, i_pstrb);
+        merged_word = merge(cal_ctrl_word, wdata_r, wstrb_r);
         written_nxt.cal_mode = (merged_word[CAL_MODE_LSB+:2] == 2'd3) ? CAL_CONTINUOUS
             : cal_mode_e'(merged_word[CAL_MODE_LSB+:2]);
         hits_log2 = merged_word[CAL_HITS_LOG2_LSB+:HITS_LOG2_W];
@@ -399,11 +427,11 @@ module tw_apb_regs #(
         written_nxt.hits_log2 = hits_log2;
       end
       SEL_CAL_TIMEOUT: begin
-        merged_word = merge(32'(written_r.cal_timeout), i_pwdata, i_pstrb);
+        merged_word = merge(32'(written_r.cal_timeout), wdata_r, wstrb_r);
         written_nxt.cal_timeout = merged_word[15:0];
       end
       SEL_PWR_CTRL: begin
-        merged_word = merge(pwr_ctrl_word, i_pwdata, i_pstrb);
+        merged_word = merge(pwr_ctrl_word, wdata_r, wstrb_r);
         written_nxt.idle_gate = merged_word[PWR_IDLE_GATE_BIT];
         written_nxt.idle_cycles = merged_word[PWR_IDLE_CYCLES_LSB+:16];
       end
@@ -476,7 +504,7 @@ module tw_apb_regs #(
     word = '0;
     holdoff = '0;
     if (sel_r == SEL_COINC_CTRL) begin
-      word = merge(coinc_ctrl_word, i_pwdata, i_pstrb);
+      word = merge(coinc_ctrl_word, wdata_r, wstrb_r);
       coinc_written_nxt.source = (word[COINC_SOURCE_LSB+:2] == 2'd3) ? SOURCE_EXTERNAL
           : source_e'(word[COINC_SOURCE_LSB+:2]);
       coinc_written_nxt.window = word[COINC_WINDOW_LSB+:WINDOW_W];
@@ -484,7 +512,7 @@ module tw_apb_regs #(
       coinc_written_nxt.holdoff = (holdoff < HOLDOFF_W'(HOLDOFF_MIN)) ? HOLDOFF_W'(HOLDOFF_MIN)
           : holdoff;
     end else if (sel_r == SEL_COINC_PAIR) begin
-      word = merge(coinc_pair_word, i_pwdata, i_pstrb);
+      word = merge(coinc_pair_word, wdata_r, wstrb_r);
       coinc_written_nxt.pair[pair_index].channel_a = word[PAIR_A_LSB+:CHAN_W];
       coinc_written_nxt.pair[pair_index].channel_b = word[PAIR_B_LSB+:CHAN_W];
       coinc_written_nxt.pair[pair_index].enable = word[PAIR_ENABLE_BIT];
@@ -551,7 +579,7 @@ module tw_apb_regs #(
   logic apply_write;
   logic apply_take;
 
-  assign apply_write = (write_sel == SEL_APPLY) && i_pstrb[0] && i_pwdata[0];
+  assign apply_write = (write_sel == SEL_APPLY) && wstrb_r[0] && wdata_r[0];
 
   // A readout change takes a place in the readout queue at the boundary.
   // Without a free place the whole set waits, so that it stays consistent.
@@ -634,7 +662,7 @@ module tw_apb_regs #(
       logic [DATA_W-1:0] word;  // only the two fields are kept
       // verilator lint_on UNUSEDSIGNAL
       logic [WALK_SHIFT_W-1:0] shift;
-      word = merge(walk_ctrl_word[bank], i_pwdata, i_pstrb);
+      word = merge(walk_ctrl_word[bank], wdata_r, wstrb_r);
       shift = word[WALK_SHIFT_LSB+:WALK_SHIFT_W];
       if (shift < WALK_SHIFT_W'(WALK_SHIFT_MIN)) shift = WALK_SHIFT_W'(WALK_SHIFT_MIN);
       else if (shift > WALK_SHIFT_W'(WALK_SHIFT_MAX)) shift = WALK_SHIFT_W'(WALK_SHIFT_MAX);
@@ -671,7 +699,7 @@ module tw_apb_regs #(
 
   always_comb begin
     logic [DATA_W-1:0] word;
-    word = merge(walk_addr_word, i_pwdata, i_pstrb);
+    word = merge(walk_addr_word, wdata_r, wstrb_r);
     walk_addr_nxt = walk_addr_r;
     if (write_sel == SEL_WALK_ADDR) begin
       walk_addr_nxt.segment = word[WALK_ADDR_SEGMENT_LSB+:WALK_SEGMENT_W];
@@ -701,8 +729,8 @@ module tw_apb_regs #(
       o_walk_en[bank] = walk_step && (walk_addr_r.bank == 1'(bank));
       o_walk_we[bank] = walk_write;
       o_walk_addr[bank] = {walk_addr_r.channel[WALK_CHAN_W-1:0], walk_addr_r.segment};
-      o_walk_wdata[bank].offset = i_pwdata[WALK_DATA_OFFSET_LSB+:WALK_OFFSET_W];
-      o_walk_wdata[bank].slope = i_pwdata[WALK_DATA_SLOPE_LSB+:WALK_SLOPE_W];
+      o_walk_wdata[bank].offset = wdata_r[WALK_DATA_OFFSET_LSB+:WALK_OFFSET_W];
+      o_walk_wdata[bank].slope = wdata_r[WALK_DATA_SLOPE_LSB+:WALK_SLOPE_W];
     end
   end
 
@@ -890,10 +918,10 @@ module tw_apb_regs #(
     irq_event[IRQ_TRIG_LOST] = i_trig_lost;
     irq_event[IRQ_ENC_ERR] = i_enc_err != '0;
     irq_event[IRQ_TABLE_SWAP] = i_table_swap;
-    irq_clear = (write_sel == SEL_IRQ_STATUS) && i_pstrb[0] ? i_pwdata[IRQ_W-1:0] : '0;
+    irq_clear = (write_sel == SEL_IRQ_STATUS) && wstrb_r[0] ? wdata_r[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
-    irq_enable_load = (write_sel == SEL_IRQ_ENABLE) && i_pstrb[0];
-    irq_enable_nxt = irq_enable_load ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
+    irq_enable_load = (write_sel == SEL_IRQ_ENABLE) && wstrb_r[0];
+    irq_enable_nxt = irq_enable_load ? wdata_r[IRQ_W-1:0] : irq_enable_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -1032,6 +1060,24 @@ module tw_apb_regs #(
   ) && $stable(
       i_pstrb
   ));
+
+  // The registered write acts in the write's own access cycle, on the data
+  // the access phase presents.
+  a_write_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_fire |-> i_psel && i_penable && i_pwrite && o_pready && !o_pslverr);
+
+  a_access_write_fires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && i_pwrite && o_pready && !o_pslverr |-> write_fire);
+
+  a_write_data_of_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_fire |-> wdata_r == i_pwdata && wstrb_r == i_pstrb);
+
+  a_read_stage_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> read_stage == (i_psel && i_penable && !i_pwrite && !pready_r));
 
   a_read_error_selects_none :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_stage && access_error |-> sel_r == SEL_NONE);

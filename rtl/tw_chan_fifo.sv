@@ -96,13 +96,20 @@ module tw_chan_fifo (
 
   // STORAGE WRITE
   // Only the slot at the write pointer can take record 1 without record 0,
-  // so the data select does not wait for the pop.
+  // so the data select does not wait for the pop. Neither do the slot
+  // enables: the pop comes late from the arbiter, and through the lookup's
+  // ready it carries the reset, which entry data do not need. The slot at the
+  // write pointer loads on every write and the one after it on every second
+  // write while the FIFO is not full. Where the pop then leaves a record
+  // out, the slot it was written to is the one at the read pointer, whose
+  // record the head register holds, and the slot's own copy is never read
+  // again: the head reloads from the slot behind it or from the write port.
   assign second_ptr = wr_ptr_r + PTR_W'(1);
 
   always_comb begin
     for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
-      entry_load[slot] = (accept_one && wr_ptr_r == PTR_W'(slot))
-          || (accept_two && second_ptr == PTR_W'(slot));
+      entry_load[slot] = (any_write && wr_ptr_r == PTR_W'(slot))
+          || (two_writes && !full && second_ptr == PTR_W'(slot));
       entry_nxt[slot] = (wr_ptr_r == PTR_W'(slot) && i_wr_valid[0]) ? i_wr_rec[0] : i_wr_rec[1];
     end
   end
@@ -183,9 +190,34 @@ module tw_chan_fifo (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_ptr_r == PTR_W'(rd_ptr_r + occupancy_r));
 
+  // The head slot's own copy may be overwritten by a record left out, so the
+  // head is checked against the slot only until that happens.
+  logic [FIFO_DEPTH-1:0] accept_load;
+  logic head_slot_spent_r;
+
+  always_comb begin
+    for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
+      accept_load[slot] = (accept_one && wr_ptr_r == PTR_W'(slot))
+          || (accept_two && second_ptr == PTR_W'(slot));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pop) head_slot_spent_r <= 1'b0;
+    else if ((entry_load & ~accept_load) != '0) head_slot_spent_r <= 1'b1;
+  end
+
   a_head_is_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid_r |-> head_r == entry_r[rd_ptr_r]);
+    head_valid_r && !head_slot_spent_r |-> head_r == entry_r[rd_ptr_r]);
+
+  a_left_out_only_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (entry_load & ~accept_load) != '0 |-> head_valid_r && !pop
+    && (entry_load & ~accept_load) == FIFO_DEPTH'(1) << rd_ptr_r);
+
+  a_accepted_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accept_load & ~entry_load) == '0);
 
   a_head_held_until_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

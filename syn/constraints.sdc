@@ -49,3 +49,9 @@ set_output_delay -clock i_clk -min 0 [get_ports {o_axis_tdata* o_axis_tvalid o_a
 # Line enables reach the macro's delay-line drivers, which sample them on i_clk.
 set_output_delay -clock i_clk -max 500 [get_ports {o_tdl_enable* o_tdl_half_res}]
 set_output_delay -clock i_clk -min 0 [get_ports {o_tdl_enable* o_tdl_half_res}]
+
+# The coincidence pulse goes to the board and is budgeted like the APB
+# outputs, as in the layout constraints. The port is gated by i_rst_n, so it
+# is reached from that input as well as from u_coinc.
+set_output_delay -clock i_clk -max 700 [get_ports o_coinc]
+set_output_delay -clock i_clk -min 0 [get_ports o_coinc]

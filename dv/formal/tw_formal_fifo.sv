@@ -123,17 +123,20 @@ module tw_formal_fifo (
   end
 
   // INDUCTION INVARIANTS
-  // The tracked record is stored in exactly one slot while it is pending,
-  // at its place in the queue.
+  // The tracked record is held exactly once while it is pending, at its
+  // place in the queue: in the head register when it is the oldest, else in
+  // its slot. The slot at the read pointer is not counted, because the head
+  // register stands for it and a record left out may overwrite it.
   logic [3:0] copies;
   logic [2:0] tracked_slot;
 
   assign tracked_slot = 3'(u_fifo.rd_ptr_r + 3'(ahead_r));
 
   always_comb begin
-    copies = '0;
+    copies = 4'(head_valid && head == tracked);
     for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
-      if (3'(3'(slot) - u_fifo.rd_ptr_r) < u_fifo.occupancy_r && u_fifo.entry_r[slot] == tracked) begin
+      if (3'(3'(slot) - u_fifo.rd_ptr_r) != 3'd0
+          && 3'(3'(slot) - u_fifo.rd_ptr_r) < u_fifo.occupancy_r && u_fifo.entry_r[slot] == tracked) begin
         copies = copies + 4'd1;
       end
     end
@@ -143,10 +146,10 @@ module tw_formal_fifo (
     if (!start_r) begin
       a_copies_match_pending : assert (copies == 4'(pending));
       a_tracked_in_place :
-      assert (!pending || (ahead_r < stored_r && u_fifo.entry_r[tracked_slot] == tracked));
+      assert (!pending || (ahead_r < stored_r
+          && (ahead_r == '0 ? head == tracked : u_fifo.entry_r[tracked_slot] == tracked)));
       a_occupancy_counted : assert (u_fifo.occupancy_r == stored_r);
       a_pointers : assert (u_fifo.wr_ptr_r == 3'(u_fifo.rd_ptr_r + u_fifo.occupancy_r));
-      a_head_mirrors_oldest : assert (!head_valid || head == u_fifo.entry_r[u_fifo.rd_ptr_r]);
       a_not_out_before_written : assert (written_r || (!lost_r && left_r == '0));
     end
   end

@@ -543,6 +543,22 @@ module tdc_regs_tests #(
     env.apb.pprot = prot;
   endtask
 
+  // One transfer driven by hand from a falling edge, returning on the falling
+  // edge after its ready, so that a next call starts its setup back to back
+  task automatic raw_transfer(bit is_write, logic [11:0] addr, logic [31:0] data,
+                              output logic [31:0] rdata);
+    raw_setup(addr, is_write, is_write ? data : 32'h0, 3'b000);
+    @(negedge env.clk);
+    env.apb.penable = 1'b1;
+    do @(posedge env.clk); while (env.apb.pready !== 1'b1);
+    rdata = env.apb.prdata;
+    checks++;
+    if (env.apb.pslverr !== 1'b0)
+      fail($sformatf("back-to-back %s of 0x%03h refused", is_write ? "write" : "read", addr));
+    @(negedge env.clk);
+    if (is_write) note_write(addr, data, 4'hF, env.count);
+  endtask
+
   task automatic raw_idle();
     env.apb.psel = 1'b0;
     env.apb.penable = 1'b0;
@@ -711,6 +727,39 @@ module tdc_regs_tests #(
       note_write(ADDR_TRIG_LAT, value, 4'hF, env.count);
       check_mirror(ADDR_TRIG_LAT);
     end
+
+    // Transfers back to back, with no idle cycle between them: a read finds
+    // the write just before it done, and so does a second write's merge
+    for (int i = 0; i < 24; i++) begin
+      logic [11:0] first = random_rw_addr();
+      logic [11:0] second = random_rw_addr();
+      logic [31:0] values[3];
+      logic [11:0] targets[3] = '{first, second, first};
+      foreach (values[k]) begin
+        values[k] = $urandom();
+        if (targets[k] == ADDR_MODE && values[k][5:4] == 2'd3) values[k][5:4] = 2'd2;
+        if (targets[k] == ADDR_CAL_CTRL && values[k][1:0] == 2'd3) values[k][1:0] = 2'd1;
+      end
+      @(negedge env.clk);
+      raw_transfer(1'b1, first, values[0], data);
+      raw_transfer(1'b0, first, 32'h0, data);
+      check_equal($sformatf("read of 0x%03h right after its write", first),
+                  data & compare_mask(first), mirror[first] & compare_mask(first));
+      raw_transfer(1'b1, second, values[1], data);
+      raw_transfer(1'b1, first, values[2], data);
+      raw_transfer(1'b0, second, 32'h0, data);
+      check_equal($sformatf("read of 0x%03h two transfers after its write", second),
+                  data & compare_mask(second), mirror[second] & compare_mask(second));
+      raw_transfer(1'b0, first, 32'h0, data);
+      check_equal($sformatf("read of 0x%03h after a write back to back", first),
+                  data & compare_mask(first), mirror[first] & compare_mask(first));
+      // A clearing write, then the read of the counter
+      raw_transfer(1'b1, ADDR_ENC_ERR, $urandom(), data);
+      raw_transfer(1'b0, ADDR_ENC_ERR, 32'h0, data);
+      check_equal("ENC_ERR read right after its clearing write", data, 0);
+      raw_idle();
+    end
+    check_all_rw();
 
     // Read-only registers refuse writes and keep their value
     foreach (RW_ADDRS[i]) reg_write(RW_ADDRS[i], $urandom() & ~32'h0000_0020 & ~32'h0000_0002);
