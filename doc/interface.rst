@@ -1172,8 +1172,8 @@ fields. Unused bits read as 0 and ignore writes.
 The block takes a transfer's address, direction, write data and strobes in
 its setup cycle, as APB4 holds them from setup to the end of the access,
 and an access cycle must follow every setup cycle. A write takes effect at
-the rising edge that ends its access cycle, so a read or write that follows
-it, back to back or later, sees the written value.
+the rising edge that ends its access cycle, so a transfer that follows it,
+back to back or later, finds the write done.
 
 ``o_pslverr`` is set, with ``o_pready``, for an unmapped address, an address
 that is not a multiple of four, a STAT_LOST entry of a channel the build
