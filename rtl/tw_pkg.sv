@@ -367,7 +367,7 @@ package tw_pkg;
   localparam int WALK_SHIFT_W = 5;
   localparam int WALK_SHIFT_MIN = 8;
   localparam int WALK_SHIFT_MAX = 20;
-  localparam int WALK_LATENCY = 5;  // input word to output register
+  localparam int WALK_LATENCY = 6;  // input word to output register
 
   // Table word, one segment of one channel
   typedef struct packed {

@@ -30,6 +30,8 @@ module tw_walk #(
   localparam int SCALED_W = WIDTH_W;
   localparam int AMOUNT_W = 4;  // shift - WALK_SHIFT_MIN, 0 to 12
   localparam int TERM_W = WALK_SLOPE_W + WALK_RESIDUAL_W;
+  localparam int HALF_W = WALK_RESIDUAL_W / 2;  // residual bits of one partial product
+  localparam int PART_W = WALK_SLOPE_W + HALF_W;
   localparam int SUM_W = TERM_W + 2;
   localparam int CORR_W = SUM_W - WALK_RESIDUAL_W;
   localparam logic [WALK_RESIDUAL_W-1:0] ROUND_HALF = WALK_RESIDUAL_W'(2 ** (WALK_RESIDUAL_W - 1));
@@ -229,23 +231,32 @@ module tw_walk #(
     end
   end
 
-  // STAGE 3: SLOPE TIMES RESIDUAL
-  // Past the last segment the term is m x 256, which r cannot reach as a
-  // 9-bit signed operand, so it is selected rather than multiplied.
+  // STAGE 3: PARTIAL PRODUCTS
+  // The 13 x 9 multiply takes two stages, one 13 x 4 product for each half
+  // of the residual here and their sum in stage 4. Past the last segment the
+  // term is m x 256, which r cannot reach as a 9-bit signed operand, so it is
+  // selected rather than multiplied (m x 16 in the upper product).
   logic signed [WALK_SLOPE_W-1:0] s2_slope;
-  logic signed [WALK_RESIDUAL_W:0] s2_residual;
-  logic signed [TERM_W-1:0] s2_product;
-  logic signed [TERM_W-1:0] s2_term;
+  logic signed [HALF_W:0] s2_residual_low;
+  logic signed [HALF_W:0] s2_residual_high;
+  logic signed [PART_W-1:0] s2_product_low;
+  logic signed [PART_W-1:0] s2_product_high;
+  logic [PART_W-1:0] s2_part_low;
+  logic [PART_W-1:0] s2_part_high;
 
   assign s2_slope = s2_seg_r.slope;
-  assign s2_residual = {1'b0, s2_residual_r};
-  assign s2_product = s2_slope * s2_residual;
-  assign s2_term = s2_beyond_r ? {s2_seg_r.slope, {WALK_RESIDUAL_W{1'b0}}} : s2_product;
+  assign s2_residual_low = {1'b0, s2_residual_r[HALF_W-1:0]};
+  assign s2_residual_high = {1'b0, s2_residual_r[WALK_RESIDUAL_W-1:HALF_W]};
+  assign s2_product_low = s2_slope * s2_residual_low;
+  assign s2_product_high = s2_slope * s2_residual_high;
+  assign s2_part_low = s2_beyond_r ? '0 : s2_product_low;
+  assign s2_part_high = s2_beyond_r ? {s2_seg_r.slope, {HALF_W{1'b0}}} : s2_product_high;
 
   logic s3_valid_r;
   logic [WORD_W-1:0] s3_word_r;
   logic s3_correct_r;
-  logic signed [TERM_W-1:0] s3_term_r;
+  logic signed [PART_W-1:0] s3_part_low_r;
+  logic signed [PART_W-1:0] s3_part_high_r;
   logic [WALK_OFFSET_W-1:0] s3_offset_r;
 
   always_ff @(posedge i_clk) begin
@@ -262,41 +273,26 @@ module tw_walk #(
 
   always_ff @(posedge i_clk) begin
     if (advance && s2_valid_r && s2_correct_r) begin
-      s3_term_r   <= s2_term;
+      s3_part_low_r <= s2_part_low;
+      s3_part_high_r <= s2_part_high;
       s3_offset_r <= s2_seg_r.offset;
     end
   end
 
-  // STAGE 4: OFFSET, ROUNDING AND CLAMP
-  // The offset and the rounding half share one operand, o x 256 + 128, so
-  // one add forms o + ((m r + 128) >> 8).
-  // verilator lint_off UNUSEDSIGNAL
-  hit_word_t s3_hit;  // only its coarse field is read
-  logic signed [SUM_W-1:0] s3_sum;  // the fraction below one LSB is dropped
-  // verilator lint_on UNUSEDSIGNAL
-  logic signed [SUM_W-1:0] s3_term;
-  logic signed [SUM_W-1:0] s3_offset;
-  logic [CORR_W-1:0] s3_unclamped;
-  logic [FINE_W-1:0] s3_correction;
+  // STAGE 4: SLOPE TIMES RESIDUAL
+  logic signed [TERM_W-1:0] s3_low;
+  logic signed [TERM_W-1:0] s3_high;
+  logic signed [TERM_W-1:0] s3_term;
 
-  assign s3_hit = s3_word_r;
-  assign s3_offset = SUM_W'({s3_offset_r, ROUND_HALF});
-  assign s3_term = SUM_W'(s3_term_r);
-  assign s3_sum = s3_term + s3_offset;
-  assign s3_unclamped = s3_sum[SUM_W-1:WALK_RESIDUAL_W];
-
-  always_comb begin
-    if (s3_unclamped[CORR_W-1]) s3_correction = '0;
-    else if (|s3_unclamped[CORR_W-2:FINE_W]) s3_correction = '1;
-    else s3_correction = s3_unclamped[FINE_W-1:0];
-  end
+  assign s3_low  = TERM_W'(s3_part_low_r);
+  assign s3_high = TERM_W'(s3_part_high_r);
+  assign s3_term = s3_low + (s3_high <<< HALF_W);
 
   logic s4_valid_r;
   logic [WORD_W-1:0] s4_word_r;
   logic s4_correct_r;
-  logic [FINE_W-1:0] s4_correction_r;
-  logic [CYCLE_W-1:0] s4_coarse_back_r;  // coarse minus one
-  logic s4_coarse_zero_r;
+  logic signed [TERM_W-1:0] s4_term_r;
+  logic [WALK_OFFSET_W-1:0] s4_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s4_valid_r <= 1'b0;
@@ -312,31 +308,41 @@ module tw_walk #(
 
   always_ff @(posedge i_clk) begin
     if (advance && s3_valid_r && s3_correct_r) begin
-      s4_correction_r  <= s3_correction;
-      s4_coarse_back_r <= s3_hit.coarse - 1'b1;
-      s4_coarse_zero_r <= (s3_hit.coarse == '0);
+      s4_term_r   <= s3_term;
+      s4_offset_r <= s3_offset_r;
     end
   end
 
-  // STAGE 5: CORRECTED TIME AND FLAGS
-  hit_word_t s4_hit;
-  hit_word_t s4_corrected;
-  logic s4_borrow;
-  logic [FINE_W-1:0] s4_fine;
+  // STAGE 5: OFFSET, ROUNDING AND CLAMP
+  // The offset and the rounding half share one operand, o x 256 + 128, so
+  // one add forms o + ((m r + 128) >> 8).
+  // verilator lint_off UNUSEDSIGNAL
+  hit_word_t s4_hit;  // only its coarse field is read
+  logic signed [SUM_W-1:0] s4_sum;  // the fraction below one LSB is dropped
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [SUM_W-1:0] s4_term;
+  logic signed [SUM_W-1:0] s4_offset;
+  logic [CORR_W-1:0] s4_unclamped;
+  logic [FINE_W-1:0] s4_correction;
 
   assign s4_hit = s4_word_r;
-  assign {s4_borrow, s4_fine} = {1'b0, s4_hit.fine} - {1'b0, s4_correction_r};
+  assign s4_offset = SUM_W'({s4_offset_r, ROUND_HALF});
+  assign s4_term = SUM_W'(s4_term_r);
+  assign s4_sum = s4_term + s4_offset;
+  assign s4_unclamped = s4_sum[SUM_W-1:WALK_RESIDUAL_W];
 
   always_comb begin
-    s4_corrected = s4_hit;
-    s4_corrected.fine = s4_fine;
-    s4_corrected.coarse = s4_borrow ? s4_coarse_back_r : s4_hit.coarse;
-    s4_corrected.walk = 1'b1;
-    s4_corrected.before_start = s4_borrow && s4_coarse_zero_r;
+    if (s4_unclamped[CORR_W-1]) s4_correction = '0;
+    else if (|s4_unclamped[CORR_W-2:FINE_W]) s4_correction = '1;
+    else s4_correction = s4_unclamped[FINE_W-1:0];
   end
 
   logic s5_valid_r;
   logic [WORD_W-1:0] s5_word_r;
+  logic s5_correct_r;
+  logic [FINE_W-1:0] s5_correction_r;
+  logic [CYCLE_W-1:0] s5_coarse_back_r;  // coarse minus one
+  logic s5_coarse_zero_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s5_valid_r <= 1'b0;
@@ -345,12 +351,52 @@ module tw_walk #(
 
   always_ff @(posedge i_clk) begin
     if (advance && s4_valid_r) begin
-      s5_word_r <= s4_correct_r ? s4_corrected : s4_word_r;
+      s5_word_r <= s4_word_r;
+      s5_correct_r <= s4_correct_r;
     end
   end
 
-  assign o_word_valid = s5_valid_r;
-  assign o_word = s5_word_r;
+  always_ff @(posedge i_clk) begin
+    if (advance && s4_valid_r && s4_correct_r) begin
+      s5_correction_r  <= s4_correction;
+      s5_coarse_back_r <= s4_hit.coarse - 1'b1;
+      s5_coarse_zero_r <= (s4_hit.coarse == '0);
+    end
+  end
+
+  // STAGE 6: CORRECTED TIME AND FLAGS
+  hit_word_t s5_hit;
+  hit_word_t s5_corrected;
+  logic s5_borrow;
+  logic [FINE_W-1:0] s5_fine;
+
+  assign s5_hit = s5_word_r;
+  assign {s5_borrow, s5_fine} = {1'b0, s5_hit.fine} - {1'b0, s5_correction_r};
+
+  always_comb begin
+    s5_corrected = s5_hit;
+    s5_corrected.fine = s5_fine;
+    s5_corrected.coarse = s5_borrow ? s5_coarse_back_r : s5_hit.coarse;
+    s5_corrected.walk = 1'b1;
+    s5_corrected.before_start = s5_borrow && s5_coarse_zero_r;
+  end
+
+  logic s6_valid_r;
+  logic [WORD_W-1:0] s6_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s6_valid_r <= 1'b0;
+    else if (advance) s6_valid_r <= s5_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && s5_valid_r) begin
+      s6_word_r <= s5_correct_r ? s5_corrected : s5_word_r;
+    end
+  end
+
+  assign o_word_valid = s6_valid_r;
+  assign o_word = s6_word_r;
 
   // ASSERTIONS
   // Words beside the pipeline, for the pass-through check

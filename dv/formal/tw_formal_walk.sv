@@ -101,7 +101,8 @@ module tw_formal_walk (
   assign in_correct = (in_hit.tag == TAG_HIT) && (in_hit.edge_type == EDGE_TOT) && i_word_walk
       && !in_hit.flags.raw && !in_hit.flags.tot_ovf;
   assign occupancy = AHEAD_W'(u_walk.s1_valid_r) + AHEAD_W'(u_walk.s2_valid_r)
-      + AHEAD_W'(u_walk.s3_valid_r) + AHEAD_W'(u_walk.s4_valid_r) + AHEAD_W'(u_walk.s5_valid_r);
+      + AHEAD_W'(u_walk.s3_valid_r) + AHEAD_W'(u_walk.s4_valid_r) + AHEAD_W'(u_walk.s5_valid_r)
+      + AHEAD_W'(u_walk.s6_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -132,32 +133,45 @@ module tw_formal_walk (
 
   // PROPERTIES
   hit_word_t tracked_hit;
-  logic [5:1] stage_valid;
-  logic [4:1][WORD_W-1:0] stage_word;
-  logic [4:1] stage_correct;
+  logic [6:1] stage_valid;
+  logic [5:1][WORD_W-1:0] stage_word;
+  logic [5:1] stage_correct;
 
   assign tracked_hit = tracked_r;
-  assign stage_valid = {u_walk.s5_valid_r, u_walk.s4_valid_r, u_walk.s3_valid_r, u_walk.s2_valid_r,
-                        u_walk.s1_valid_r};
-  assign stage_word = {u_walk.s4_word_r, u_walk.s3_word_r, u_walk.s2_word_r, u_walk.s1_word_r};
-  assign stage_correct = {u_walk.s4_correct_r, u_walk.s3_correct_r, u_walk.s2_correct_r,
-                          u_walk.s1_correct_r};
+  assign stage_valid = {
+    u_walk.s6_valid_r,
+    u_walk.s5_valid_r,
+    u_walk.s4_valid_r,
+    u_walk.s3_valid_r,
+    u_walk.s2_valid_r,
+    u_walk.s1_valid_r
+  };
+  assign stage_word = {
+    u_walk.s5_word_r, u_walk.s4_word_r, u_walk.s3_word_r, u_walk.s2_word_r, u_walk.s1_word_r
+  };
+  assign stage_correct = {
+    u_walk.s5_correct_r,
+    u_walk.s4_correct_r,
+    u_walk.s3_correct_r,
+    u_walk.s2_correct_r,
+    u_walk.s1_correct_r
+  };
 
   // Where the tracked word stands: one stage on for every ready cycle since
-  // it entered, with ahead_r valid stages past it. Stages 1 to 4 still hold
+  // it entered, with ahead_r valid stages past it. Stages 1 to 5 still hold
   // the word as it came in.
-  function automatic logic [AHEAD_W-1:0] older_words(input logic [5:1] valid, input int stage);
+  function automatic logic [AHEAD_W-1:0] older_words(input logic [6:1] valid, input int stage);
     logic [AHEAD_W-1:0] count = '0;
-    for (int older = stage + 1; older <= 5; older++) count += AHEAD_W'(valid[older]);
+    for (int older = stage + 1; older <= 6; older++) count += AHEAD_W'(valid[older]);
     return count;
   endfunction
 
   always_comb begin
     if (rst_n && pending_r) begin
-      for (int stage = 1; stage <= 5; stage++) begin
+      for (int stage = 1; stage <= 6; stage++) begin
         if (int'(ready_cycles_r) + 1 == stage) begin
           assert (stage_valid[stage] && older_words(stage_valid, stage) == ahead_r);
-          if (stage <= 4) begin
+          if (stage <= 5) begin
             assert (stage_word[stage] == tracked_r && stage_correct[stage] == !plain_r);
           end else if (plain_r) begin
             assert (out_word == tracked_r);

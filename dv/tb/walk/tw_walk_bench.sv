@@ -13,7 +13,7 @@ module tw_walk_bench #(
   localparam int SEGMENTS = 32;
   localparam int WORDS = NUM_CHANNELS * SEGMENTS;
   localparam int ADDR_W = $clog2(WORDS);
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 6;
   localparam int WIDTH_LIMIT = 2 ** 21;
   localparam int SHIFT_MIN = 8;
   localparam int SHIFT_MAX = 20;
