@@ -1,18 +1,18 @@
 // Busy state of the two time-walk banks, as the host sees it in WALK_STAT.
 module tw_walk_busy (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  logic              [            tw_pkg::FRAME_W-1:0] i_frame,  // current frame number
-    input  logic                                              i_bank,          // active MODE.walk_bank
-    input  logic                                              i_clearing,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic [   tw_pkg::FRAME_W-1:0] i_frame,        // current frame number
+    input  logic                          i_bank,         // active MODE.walk_bank
+    input  logic                          i_clearing,
     // words taken in by the time-walk unit
-    input  logic                                              i_word_accept,
-    input  logic              [             tw_pkg::WORD_W-1:0] i_word,
+    input  logic                          i_word_accept,
+    input  logic [    tw_pkg::WORD_W-1:0] i_word,
     // readout state
-    input  logic              [            tw_pkg::EVENT_W-1:0] i_next_number,
-    input  logic                                              i_queue_empty,
-    input  logic                                              i_emit_events,
-    output logic              [         tw_pkg::WALK_BANKS-1:0] o_busy
+    input  logic [   tw_pkg::EVENT_W-1:0] i_next_number,
+    input  logic                          i_queue_empty,
+    input  logic                          i_emit_events,
+    output logic [tw_pkg::WALK_BANKS-1:0] o_busy
 );
 
   import tw_pkg::*;
@@ -100,13 +100,19 @@ module tw_walk_busy (
   end
 
   // RELEASE
+  // Numbers are compared modulo 2^40, so a header is fresh when its number
+  // is the newer one (the difference has its top bit clear). Both numbers
+  // wrap after about 90 days of frames.
+  logic [FRAME_W-1:0] frame_since;
+  logic [EVENT_W-1:0] event_since;
   logic fresh_frame;
   logic fresh_event;
   logic quiet;
 
-  assign fresh_frame = header_r && !header_event_r && (header_number_r >= switch_frame_r);
-  assign fresh_event = header_r && header_event_r && number_ready_r
-      && (header_number_r >= first_number_r);
+  assign frame_since = header_number_r - switch_frame_r;
+  assign event_since = EVENT_W'(header_number_r) - first_number_r;
+  assign fresh_frame = header_r && !header_event_r && !frame_since[FRAME_W-1];
+  assign fresh_event = header_r && header_event_r && number_ready_r && !event_since[EVENT_W-1];
   assign quiet = (since_r == SINCE_W'(QUIET_CYCLE)) && i_emit_events && i_queue_empty;
   assign drained = draining_r && (fresh_frame || fresh_event || quiet);
 

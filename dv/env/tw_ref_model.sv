@@ -561,11 +561,19 @@ class tw_ref_model;
   localparam longint WALK_IDLE_FROM = 8208;  // the idle rule acts from B + this
   localparam longint WALK_RELEASE = 4;  // cycles from a freeing event to a free bank
   localparam int WALK_AHEAD = 8;  // words ahead of the header that keep the bank busy
+  localparam int WALK_TRAILER_AHEAD = 9;  // the same for the last trailer under the idle rule
   localparam longint WALK_TRAILER_GAP = 16;  // last trailer to a free bank under the idle rule
   localparam longint WALK_TAKEN = 8;  // a trigger is taken at the latest this long after t
   localparam longint WALK_NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
   local longint walk_rule_cache[string];
+
+  // Frame numbers compare modulo 2^40: of two numbers less than 2^39 apart,
+  // the newer lies less than 2^39 ahead of the other.
+  function bit walk_newer(logic [39:0] number, logic [39:0] than);
+    logic [39:0] distance = number - than;
+    return !distance[39];
+  endfunction
   local int walk_trailer_at[longint];  // trailer index by event number
   local longint walk_open_event = -1;
 
@@ -614,7 +622,7 @@ class tw_ref_model;
     foreach (walk_sent[i]) begin
       logic [63:0] data = walk_sent[i].data;
       if (data[63:62] != 2'b01) continue;
-      if (!data[61] && longint'(data[39:0]) * FRAME_CYCLES >= left) found = i;
+      if (!data[61] && walk_newer(data[39:0], 40'(left / FRAME_CYCLES))) found = i;
       if (data[61]) begin
         tw_trigger_event trigger = walk_trigger(longint'(data[39:0]));
         if (trigger != null && trigger.cycle >= left + WALK_EVENT_GAP) found = i;
@@ -663,7 +671,7 @@ class tw_ref_model;
   endfunction
 
   // First cycle from B + 8208 in which the idle readout queue rule may act:
-  // the output may be in triggered readout, and fewer than eight words wait
+  // the output may be in triggered readout, and fewer than nine words wait
   // ahead of the last trailer of the triggers surely taken
   local function longint walk_idle_possible(longint left);
     string key = $sformatf("idle %0d", left);
@@ -681,7 +689,7 @@ class tw_ref_model;
       int last_trailer;
       walk_taken(cycle - WALK_TAKEN, count, last_trailer);
       if (count == 0 || last_trailer < 0) break;
-      if (last_trailer - walk_sent_by(cycle) < WALK_AHEAD) break;
+      if (last_trailer - walk_sent_by(cycle) < WALK_TRAILER_AHEAD) break;
     end
     walk_rule_cache[key] = cycle;
     return cycle;

@@ -35,6 +35,7 @@ module tw_formal_walk_bank (
   localparam int SINCE_W = $clog2(QUIET_SINCE + 1);
   localparam int FREE_CYCLES = 4;
   localparam int AGE_W = 3;
+  localparam logic [FRAME_W-1:0] NUMBER_HALF = FRAME_W'(1) << (FRAME_W - 1);
 
   // RESET
   logic start_r = 1'b1;
@@ -58,15 +59,10 @@ module tw_formal_walk_bank (
     frame_first_r <= i_frame_last;
   end
 
-  // Neither number wraps within the proof (2^40 frames or triggers)
-  always_comb begin
-    assume (!(i_frame_last && frame_r == '1));
-    assume (!(i_trig_seen && number_r == '1));
-  end
-
+  // Both numbers start anywhere and wrap, so the proof covers the wrap of
+  // the release compare.
   always_ff @(posedge i_clk) begin
-    if (!rst_n) number_r <= '0;
-    else if (i_trig_seen) number_r <= number_r + 1'b1;
+    if (i_trig_seen) number_r <= number_r + 1'b1;
   end
 
   // DESIGN
@@ -201,6 +197,15 @@ module tw_formal_walk_bank (
 
   assign clear_running = (cleared_r < CLEAR_W'(WORDS));
 
+  // NUMBER ORDER
+  // Of two numbers less than 2^39 apart, the newer one lies less than 2^39
+  // ahead of the other, modulo 2^40.
+  function automatic logic newer(input logic [FRAME_W-1:0] number, input logic [FRAME_W-1:0] than);
+    logic [FRAME_W-1:0] distance;
+    distance = number - than;
+    return !distance[FRAME_W-1];
+  endfunction
+
   // BANK IN FORCE AND BANK LEFT
   // The bank that MODE.walk_bank leaves at boundary B stays busy until the
   // unit takes in the header of a frame from B on, or the header of an
@@ -233,9 +238,10 @@ module tw_formal_walk_bank (
 
   assign in_header = i_word;
   assign header_in = i_word_valid && word_ready && (in_header.tag == TAG_HEADER);
-  assign release_frame = header_in && !in_header.is_event && (in_header.number >= left_frame);
-  assign release_event = header_in && in_header.is_event && !switch_now && late_valid_r
-      && (in_header.number >= late_number_r);
+  assign release_frame = header_in && !in_header.is_event && newer(in_header.number, left_frame);
+  assign release_event = header_in && in_header.is_event && !switch_now && late_valid_r && newer(
+      in_header.number, late_number_r
+  );
   assign release_quiet = (since == SINCE_W'(QUIET_SINCE)) && i_emit_events && i_queue_empty;
   assign released = left && (release_frame || release_event || release_quiet);
 
@@ -308,9 +314,19 @@ module tw_formal_walk_bank (
     if (i_word_valid && word_ready && in_correct) begin
       assume (!clear_running && holds_hits[i_word_bank] && holds_hits_r[i_word_bank]);
     end
-    if (header_in && in_header.is_event) assume (in_header.number < number_r);
+    if (header_in && in_header.is_event) begin
+      assume (newer(number_r, in_header.number) && in_header.number != number_r);
+    end
     if (header_in && !in_header.is_event) begin
-      assume (in_header.number <= frame_r && !(frame_first_r && in_header.number == frame_r));
+      assume (newer(frame_r, in_header.number) && !(frame_first_r && in_header.number == frame_r));
+    end
+  end
+
+  // A bank is freed long before 2^39 frames or triggers pass its switch.
+  always_comb begin
+    if (rst_n && left_r && i_frame_last) assume (frame_r - left_frame_r != NUMBER_HALF - 1);
+    if (rst_n && left_r && late_valid_r && i_trig_seen) begin
+      assume (number_r - late_number_r != NUMBER_HALF - 1);
     end
   end
 
@@ -333,8 +349,8 @@ module tw_formal_walk_bank (
         assert (free_age_r == '0);
       end
       assert (since_r <= SINCE_W'(QUIET_SINCE));
-      if (left_r) assert (left_frame_r <= frame_r);
-      if (left_r && late_valid_r) assert (late_number_r <= number_r);
+      if (left_r) assert (newer(frame_r, left_frame_r));
+      if (left_r && late_valid_r) assert (newer(number_r, late_number_r));
       if (left_r && since_r <= SINCE_W'(NUMBER_SINCE)) assert (!late_valid_r);
     end
   end

@@ -49,6 +49,15 @@ module tw_walk_bank_checker #(
 
   assign clear_running = (cleared_r < CLEAR_W'(WORDS));
 
+  // NUMBER ORDER
+  // Of two numbers less than 2^39 apart, the newer one lies less than 2^39
+  // ahead of the other, modulo 2^40.
+  function automatic logic newer(input logic [FRAME_W-1:0] number, input logic [FRAME_W-1:0] than);
+    logic [FRAME_W-1:0] distance;
+    distance = number - than;
+    return !distance[FRAME_W-1];
+  endfunction
+
   // BANK IN FORCE AND BANK LEFT
   logic in_force_prev_r;
   logic switch_now;
@@ -77,9 +86,10 @@ module tw_walk_bank_checker #(
   assign accept = i_word_valid && i_word_ready;
   assign in_header = i_word;
   assign header_in = accept && (in_header.tag == TAG_HEADER);
-  assign release_frame = header_in && !in_header.is_event && (in_header.number >= left_frame);
-  assign release_event = header_in && in_header.is_event && !switch_now && late_valid_r
-      && (in_header.number >= late_number_r);
+  assign release_frame = header_in && !in_header.is_event && newer(in_header.number, left_frame);
+  assign release_event = header_in && in_header.is_event && !switch_now && late_valid_r && newer(
+      in_header.number, late_number_r
+  );
   assign release_quiet = (since == SINCE_W'(QUIET_SINCE)) && i_emit_events && i_queue_empty;
   assign released = left && (release_frame || release_event || release_quiet);
 
@@ -142,11 +152,16 @@ module tw_walk_bank_checker #(
   a_frame_header_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       header_in && !in_header.is_event |->
-      in_header.number <= frame && !(frame_first && in_header.number == frame));
+      newer(
+      frame, in_header.number
+  ) && !(frame_first && in_header.number == frame));
 
   a_event_header_numbered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      header_in && in_header.is_event |-> in_header.number < i_next_number);
+      header_in && in_header.is_event |->
+      newer(
+      i_next_number, in_header.number
+  ) && in_header.number != i_next_number);
 
   // PROPERTIES
   a_clearing_as_specified :

@@ -282,7 +282,7 @@ module tdc_walk_tests #(
         longint left = env.model.walk_left_at(bank, cycle);
         bit frees = 1'b0;
         if (left < 0 || env.model.walk_free_from[bank] >= left) continue;
-        if (!word.data[61]) frees = longint'(word.data[39:0]) * FRAME >= left;
+        if (!word.data[61]) frees = env.model.walk_newer(word.data[39:0], 40'(left / FRAME));
         else begin
           foreach (env.model.triggers[i]) begin
             if (env.model.triggers[i].epoch == env.model.epoch &&

@@ -1,4 +1,4 @@
-// Time-walk unit testbench at the 64-, 8- and 2-channel sizes, one RAM shape each.
+// Time-walk unit testbench at the 64-, 8- and 2-channel sizes, one RAM shape each, and the bank state.
 module tb_walk;
 
   localparam int NUM_SIZES = 3;
@@ -9,6 +9,8 @@ module tb_walk;
 
   logic [NUM_SIZES-1:0] done;
   int errors[NUM_SIZES];
+  logic busy_done;
+  int busy_errors;
 
   for (genvar size = 0; size < NUM_SIZES; size++) begin : g_size
     tw_walk_bench #(
@@ -20,10 +22,16 @@ module tb_walk;
     );
   end
 
+  tw_walk_busy_bench u_busy_bench (
+      .clk   (clk),
+      .done  (busy_done),
+      .errors(busy_errors)
+  );
+
   initial begin
     int total;
-    wait (done === '1);
-    total = 0;
+    wait (done === '1 && busy_done === 1'b1);
+    total = busy_errors;
     for (int size = 0; size < NUM_SIZES; size++) total += errors[size];
     $display("RESULT walk errors %0d", total);
     if (total == 0) $display("TB PASS");
