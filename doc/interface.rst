@@ -814,12 +814,23 @@ can reach the unit after any of these events, because frames and events
 leave in order, window starts never go back, and a window never starts
 more than 8,191 cycles before its trigger.
 
+Frame and event numbers wrap at 2^40, so the unit compares them modulo
+2^40. Of two numbers less than 2^39 apart, the newer is the one that lies
+less than 2^39 ahead of the other, and "at least" in event 1 means equal
+or newer. Event 2 is decided the same way, with the header's number
+against the number of the first trigger at or after B + 8,192. A bank is
+freed within a few frames of its switch, far inside 2^39 frames or
+triggers, so the compare holds across the wrap.
+
 Seen from the stream, the unit takes in a header when at most seven words
-ahead of it remain to be transferred. So the bank is free once that header
-has been transferred, and busy while eight or more words ahead of the
-header wait. Under event 3 the bank is free at most 16 cycles after the
-last trailer has been transferred, and busy while eight or more words
-ahead of that trailer wait.
+ahead of it remain to be transferred (its six stages and the formatter's
+output register, because the formatter's skid register is empty whenever
+the unit takes a word). So the bank is free once that header has been
+transferred, and busy while eight or more words ahead of the header wait.
+Under event 3 the bank is free at most 16 cycles after the last trailer
+has been transferred, and busy while nine or more words ahead of that
+trailer wait. The readout queue can empty while the trailer still waits
+in front of the unit, with eight words ahead of it.
 
 A change of MODE.walk alone frees and takes no bank. A later switch back,
 before the bank left at B is free, makes that bank the bank in force
@@ -882,7 +893,7 @@ and WALK_ADDR to 0.
 Latency
 ~~~~~~~
 
-The unit sits between the frame merger and the formatter and adds five
+The unit sits between the frame merger and the formatter and adds six
 cycles to the latency of every word, corrected or not. It takes one word a
 cycle and sends one word a cycle, and it stalls as a whole while the stream
 stalls, so corrections never delay the stream. The close deadlines and
@@ -1510,4 +1521,4 @@ Limits
    * - time-walk correction c
      - 0 to 4,095 output LSBs, so a hit moves back by at most one cycle
    * - stream latency added by the time-walk unit
-     - 5 cycles
+     - 6 cycles
