@@ -29,6 +29,8 @@ module tw_walk #(
   localparam int SEG_W = $bits(walk_seg_t);
   localparam int SCALED_W = WIDTH_W;
   localparam int AMOUNT_W = 4;  // shift - WALK_SHIFT_MIN, 0 to 12
+  localparam int LOW_W = WIDTH_W / 2;  // lower half of the base subtraction
+  localparam int HIGH_W = WIDTH_W - LOW_W;
   localparam int TERM_W = WALK_SLOPE_W + WALK_RESIDUAL_W;
   localparam int HALF_W = WALK_RESIDUAL_W / 2;  // residual bits of one partial product
   localparam int PART_W = WALK_SLOPE_W + HALF_W;
@@ -66,15 +68,28 @@ module tw_walk #(
   // only selects the enable and stays off the path into the macro.
   // Below the base d is zero, so segment 0 with a zero residual. Past the last
   // segment the residual is not used.
+  // The width minus the base is a carry select: the upper half is formed for
+  // both borrows from the lower half, because a single ripple subtraction
+  // ahead of the shift and the macro's address missed the clock.
   always_comb begin
     for (int bank = 0; bank < WALK_BANKS; bank++) begin
       logic below;
       logic [WIDTH_W-1:0] difference;
+      logic [LOW_W:0] low;
+      logic [HIGH_W:0] high_plain;
+      logic [HIGH_W:0] high_borrow;
       logic [AMOUNT_W-1:0] amount;
       logic [SCALED_W-1:0] scaled;
       logic [WALK_SEGMENT_W-1:0] segment;
 
-      {below, difference} = {1'b0, in_hit.width[WIDTH_W-1:0]} - {1'b0, i_walk_ctrl[bank].base};
+      low = {1'b0, in_hit.width[LOW_W-1:0]} - {1'b0, i_walk_ctrl[bank].base[LOW_W-1:0]};
+      high_plain = {1'b0, in_hit.width[WIDTH_W-1:LOW_W]}
+          - {1'b0, i_walk_ctrl[bank].base[WIDTH_W-1:LOW_W]};
+      high_borrow = {1'b0, in_hit.width[WIDTH_W-1:LOW_W]}
+          + {1'b0, ~i_walk_ctrl[bank].base[WIDTH_W-1:LOW_W]};
+      if (low[LOW_W])
+        {below, difference} = {!high_borrow[HIGH_W], high_borrow[HIGH_W-1:0], low[LOW_W-1:0]};
+      else {below, difference} = {high_plain, low[LOW_W-1:0]};
       amount = AMOUNT_W'(i_walk_ctrl[bank].shift - WALK_SHIFT_W'(WALK_SHIFT_MIN));
       scaled = difference >> amount;
       bank_beyond[bank] = !below && (|scaled[SCALED_W-1:WALK_SEGMENT_W+WALK_RESIDUAL_W]);
