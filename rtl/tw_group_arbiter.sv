@@ -30,13 +30,12 @@ module tw_group_arbiter #(
   localparam int AGE_LIMIT_LOG2 = $clog2(AGE_LIMIT);
   localparam int EPOCH_W = STAMP_W - AGE_LIMIT_LOG2;  // stamp bits above the age limit
 
-  // Oldest-stamp reduction tree, leaves: TOT stamps, heads, output register
+  // Oldest-stamp reduction tree, leaves: TOT stamps, heads, output register.
+  // Pairs in the first stage, groups of four in the next two.
   localparam int LEAVES = 2 * CHANNELS + 1;
   localparam int LEVEL1 = (LEAVES + 1) / 2;
-  localparam int LEVEL2 = (LEVEL1 + 1) / 2;
-  localparam int LEVEL3 = (LEVEL2 + 1) / 2;
-  localparam int LEVEL4 = (LEVEL3 + 1) / 2;
-  localparam int LEVEL5 = (LEVEL4 + 1) / 2;
+  localparam int LEVEL2 = (LEVEL1 + 3) / 4;
+  localparam int LEVEL3 = (LEVEL2 + 3) / 4;
 
   localparam int AGE_W = STAMP_W - 1;  // pending ages stay below 2^15
 
@@ -46,7 +45,7 @@ module tw_group_arbiter #(
   typedef logic [EPOCH_W-1:0] epoch_t;
 
   // BUILD CHECKS
-  if (LEVEL5 != 1) begin : g_too_many_channels
+  if (LEVEL3 != 1) begin : g_too_many_channels
     $error("tw_group_arbiter: the oldest-stamp tree covers at most 15 channels");
   end
   if (AGE_LIMIT != 2 ** AGE_LIMIT_LOG2 || EPOCH_W < 1) begin : g_age_limit_not_power
@@ -60,6 +59,30 @@ module tw_group_arbiter #(
     return (age_a >= age_b) ? age_a : age_b;
   endfunction
 
+  // The oldest of four takes its six compares side by side and selects the
+  // age that none beats, so a stage holds one compare instead of two in
+  // series. Ties go to the lower index.
+  function automatic age_t oldest_of_four(input age_t [3:0] age);
+    logic [3:0][3:0] not_below;
+    logic [3:0] pick;
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (a < b) begin
+          not_below[a][b] = (age[a] >= age[b]);
+        end else if (a > b) begin
+          not_below[a][b] = !(age[b] >= age[a]);
+        end else begin
+          not_below[a][b] = 1'b1;
+        end
+      end
+    end
+    oldest_of_four = '0;
+    for (int a = 0; a < 4; a++) begin
+      pick[a] = &not_below[a];
+      oldest_of_four |= age[a] & {AGE_W{pick[a]}};
+    end
+  endfunction
+
   // Reference age check for the assertions
   function automatic logic [CHANNELS-1:0] age_reached(input stamp_t count,
                                                       input fe_rec_t [CHANNELS-1:0] head);
@@ -71,23 +94,25 @@ module tw_group_arbiter #(
   // LOCAL COUNT
   // The shared count has a large fan-out, so the arbiter keeps its own copy,
   // taken one step ahead from the input. The count steps by one every cycle
-  // and is zero in the first cycle after reset.
-  stamp_t  count_nxt;
-  stamp_t  count_r;
-  epoch_t  epoch_before_r;
-  epoch_t  epoch;
+  // and is zero in the first cycle after reset. Synthesis joins registers
+  // that are equal from reset on, which would leave one copy for every group
+  // and the timer, so each copy is kept.
+  (* keep *) logic [STAMP_W-1:0] count_r;
+
+  stamp_t count_nxt;
+  epoch_t epoch_before;
+  epoch_t epoch;
   offset_t offset;
 
   assign count_nxt = i_count + stamp_t'(1);
   assign {epoch, offset} = count_r;
+  assign epoch_before = epoch - epoch_t'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r        <= '0;
-      epoch_before_r <= '1;
+      count_r <= '0;
     end else begin
-      count_r        <= count_nxt;
-      epoch_before_r <= count_nxt[STAMP_W-1-:EPOCH_W] - epoch_t'(1);
+      count_r <= count_nxt;
     end
   end
 
@@ -125,7 +150,7 @@ module tw_group_arbiter #(
       offset_reached = offset_not_above(head_offset, offset);
       aged[ch] = i_head_valid[ch]
           && !((head_epoch == epoch && offset_reached)
-          || (head_epoch == epoch_before_r && !offset_reached));
+          || (head_epoch == epoch_before && !offset_reached));
     end
   end
 
@@ -228,21 +253,28 @@ module tw_group_arbiter #(
   assign o_rec = rec_r;
 
   // OLDEST PENDING STAMP
-  // The tree reduces ages taken against one count, which travels beside them
-  // and turns the winner back into a stamp at the end. The result is a few
-  // cycles old, which only makes it earlier than necessary.
+  // The tree reduces ages taken against the count of one cycle, and the last
+  // stage turns the winner back into a stamp against the count three cycles
+  // on. The result is a few cycles old, which only makes it earlier than
+  // necessary.
+  localparam int TREE_STAGES = 3;
+
   age_t [LEAVES-1:0] leaf_age;
   age_t [LEVEL1-1:0] level1_age;
   age_t [LEVEL1-1:0] level1_age_r;
-  age_t [LEVEL3-1:0] level3_age;
-  age_t [LEVEL3-1:0] level3_age_r;
+  age_t [LEVEL2-1:0] level2_age;
+  age_t [LEVEL2-1:0] level2_age_r;
   age_t oldest_age;
   age_t oldest_age_r;
-  stamp_t count_level1_r;
-  stamp_t count_level3_r;
-  stamp_t count_oldest_r;
-  stamp_t floor_stamp_r;
+  logic leaves_live;
+  logic level1_live_r;
+  logic level2_live_r;
+  logic oldest_live_r;
+  stamp_t aged_stamp;
+  stamp_t floor_stamp;
   stamp_t oldest_stamp_r;
+
+  assign leaves_live = (i_tot_open != '0) || (i_head_valid != '0) || rec_valid_r;
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -263,67 +295,82 @@ module tw_group_arbiter #(
   end
 
   always_comb begin
-    age_t [LEVEL2-1:0] level2_age;
+    age_t [3:0] quad_age;
     for (int node = 0; node < LEVEL2; node++) begin
-      if (2 * node + 1 < LEVEL1) begin
-        level2_age[node] = older(level1_age_r[2*node], level1_age_r[2*node+1]);
-      end else begin
-        level2_age[node] = level1_age_r[2*node];
+      for (int leg = 0; leg < 4; leg++) begin
+        if (4 * node + leg < LEVEL1) begin
+          quad_age[leg] = level1_age_r[4*node+leg];
+        end else begin
+          quad_age[leg] = '0;
+        end
       end
-    end
-    for (int node = 0; node < LEVEL3; node++) begin
-      if (2 * node + 1 < LEVEL2) begin
-        level3_age[node] = older(level2_age[2*node], level2_age[2*node+1]);
-      end else begin
-        level3_age[node] = level2_age[2*node];
-      end
+      level2_age[node] = oldest_of_four(quad_age);
     end
   end
 
   always_comb begin
-    age_t [LEVEL4-1:0] level4_age;
-    age_t [LEVEL5-1:0] level5_age;
-    for (int node = 0; node < LEVEL4; node++) begin
-      if (2 * node + 1 < LEVEL3) begin
-        level4_age[node] = older(level3_age_r[2*node], level3_age_r[2*node+1]);
+    age_t [3:0] quad_age;
+    for (int leg = 0; leg < 4; leg++) begin
+      if (leg < LEVEL2) begin
+        quad_age[leg] = level2_age_r[leg];
       end else begin
-        level4_age[node] = level3_age_r[2*node];
+        quad_age[leg] = '0;
       end
     end
-    for (int node = 0; node < LEVEL5; node++) begin
-      if (2 * node + 1 < LEVEL4) begin
-        level5_age[node] = older(level4_age[2*node], level4_age[2*node+1]);
-      end else begin
-        level5_age[node] = level4_age[2*node];
-      end
-    end
-    oldest_age = level5_age[0];
+    oldest_age = oldest_of_four(quad_age);
   end
 
-  // The front-end floor is a constant age, so its stamp is prepared a stage
-  // early and the last stage only picks between two stamps. Reset leaves the
-  // output FE_LATENCY behind a count of zero, which is where the coarse timer
-  // starts.
+  // Each stage loads while its input can hold an age and once more to clear,
+  // so the tree of a group with nothing pending holds. An age that is not
+  // zero was therefore loaded in the cycle before, and the count of its
+  // leaves is the count TREE_STAGES cycles back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level1_age_r   <= '0;
-      count_level1_r <= '0;
-      level3_age_r   <= '0;
-      count_level3_r <= '0;
-      oldest_age_r   <= '0;
-      count_oldest_r <= '0;
-      floor_stamp_r  <= stamp_t'(-FE_LATENCY);
+      level1_live_r <= 1'b0;
+      level2_live_r <= 1'b0;
+      oldest_live_r <= 1'b0;
+    end else begin
+      level1_live_r <= leaves_live;
+      level2_live_r <= level1_live_r;
+      oldest_live_r <= level2_live_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level1_age_r <= '0;
+    end else if (leaves_live || level1_live_r) begin
+      level1_age_r <= level1_age;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level2_age_r <= '0;
+    end else if (level1_live_r || level2_live_r) begin
+      level2_age_r <= level2_age;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_age_r <= '0;
+    end else if (level2_live_r || oldest_live_r) begin
+      oldest_age_r <= oldest_age;
+    end
+  end
+
+  // The front-end floor is a constant age, so its stamp needs no tree. Reset
+  // leaves the output FE_LATENCY behind a count of zero, which is where the
+  // coarse timer starts.
+  assign aged_stamp  = count_r - stamp_t'(oldest_age_r) - stamp_t'(TREE_STAGES);
+  assign floor_stamp = count_r - stamp_t'(FE_LATENCY + TREE_STAGES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       oldest_stamp_r <= stamp_t'(-FE_LATENCY);
     end else begin
-      level1_age_r <= level1_age;
-      count_level1_r <= count_r;
-      level3_age_r <= level3_age;
-      count_level3_r <= count_level1_r;
-      oldest_age_r <= oldest_age;
-      count_oldest_r <= count_level3_r;
-      floor_stamp_r <= count_level3_r - stamp_t'(FE_LATENCY);
-      oldest_stamp_r <= (oldest_age_r > age_t'(FE_LATENCY))
-          ? stamp_t'(count_oldest_r - stamp_t'(oldest_age_r)) : floor_stamp_r;
+      oldest_stamp_r <= (oldest_age_r > age_t'(FE_LATENCY)) ? aged_stamp : floor_stamp;
     end
   end
 
@@ -381,6 +428,15 @@ module tw_group_arbiter #(
   a_oldest_behind_front_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stamp_t'(i_count - o_oldest_stamp) >= stamp_t'(FE_LATENCY));
+
+  a_level1_clear_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level1_live_r |-> level1_age_r == '0);
+
+  a_level2_clear_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level2_live_r |-> level2_age_r == '0);
+
+  a_oldest_clear_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !oldest_live_r |-> oldest_age_r == '0);
 
   a_channel_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

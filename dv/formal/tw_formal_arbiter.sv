@@ -146,7 +146,6 @@ module tw_formal_arbiter (
       a_waiting_once : assert (!waiting_r || (popped_r && left_r == '0));
       a_granted_within_two : assert ((passed_r & request & ~pop & {CHANNELS{out_free}}) == '0);
       a_count_copy : assert (u_arbiter.count_r == count_r);
-      a_epoch_copy : assert (u_arbiter.epoch_before_r == count_r[STAMP_W-1:14] - 2'd1);
       a_gone_after_pop :
       assert (!(popped_r || lost_r) || !(head_valid_r[tracked_channel]
           && !pop_r[tracked_channel] && head_r[tracked_channel] == tracked));
