@@ -245,6 +245,9 @@ module tw_trigger #(
   // The queue sees a boundary TRIG_PUSH_LATENCY cycles late, in step with
   // the trigger pipeline: a switch to events goes in just before the first
   // trigger of the boundary, a switch to frames just after the last one.
+  // Reset leaves neither a cut nor a switch recent, so both ages hold from
+  // the start. The readout starts triggerless, and the first switch to
+  // events loads both.
   readout_e                    mode_r;
   stamp_t                      cut_r;
   logic     [   CUT_AGE_W-1:0] cut_age_r;
@@ -257,7 +260,6 @@ module tw_trigger #(
   logic                        cut_load;
   logic                        clip;
   ptr_t                        wr_ptr_r;
-  ptr_t                        used_r;
   logic                        push_r;
   logic                        push_r2;
   logic                        item_room_r;
@@ -275,9 +277,9 @@ module tw_trigger #(
     if (!i_rst_n) begin
       mode_r <= READOUT_TRIGGERLESS;
       cut_r <= '0;
-      cut_age_r <= '0;
+      cut_age_r <= {1'b1, (CUT_AGE_W - 1)'(0)};
       lat_changed_r <= 1'b0;
-      switch_age_r <= '0;
+      switch_age_r <= {1'b1, (SWITCH_AGE_W - 1)'(0)};
       switch_stamp_r <= '0;
     end else begin
       if (to_events) begin
@@ -395,7 +397,21 @@ module tw_trigger #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // The queue, its readers, the occupancy and the stale horizon take their
+  // clock through one gate that closes while the unit is idle. Their own
+  // enables hold them just as well, but the many bank gates that synthesis
+  // puts behind those enables would still toggle on the free clock.
+  logic queue_clk;
+
+  tw_clock_gate u_queue_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (!idle_r),
+      .o_clk      (queue_clk)
+  );
+
+  always_ff @(posedge queue_clk) begin
     for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
       if (push && (wr_ptr_r[ADDR_W-1:0] == ADDR_W'(entry))) begin
         mem_r[entry] <= push_item;
@@ -408,7 +424,7 @@ module tw_trigger #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r  <= '0;
       rel_ptr_r <= '0;
@@ -435,7 +451,7 @@ module tw_trigger #(
   stamp_t window_start_r;
   stamp_t window_stop_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!i_rst_n) begin
       window_valid_r <= 1'b0;
     end else begin
@@ -443,7 +459,7 @@ module tw_trigger #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge queue_clk) begin
     if (release_now) begin
       window_start_r <= rel_item.start;
       window_stop_r  <= rel_item.stop;
@@ -454,55 +470,72 @@ module tw_trigger #(
   assign o_window_start = window_start_r;
   assign o_window_stop  = window_stop_r;
 
-  // Occupancy is set by the reader furthest behind: distances in one stage,
-  // their maximum as a tree in the next.
-  localparam int TREE_LEAVES = 2 ** $clog2(CONSUMERS);
+  // OCCUPANCY
+  // Occupancy is set by the reader furthest behind. Every distance is
+  // compared with each room limit less zero, one and two, and the room flags
+  // pick one of the registered results by the pushes of this and the last
+  // cycle, which the distances do not show yet. Pops of those cycles are
+  // not seen either, which can only refuse an entry early. The flags are
+  // registered because the push fans out to every queue entry.
+  localparam int AHEAD = 3;  // pushes not yet counted, 0 to 2
 
-  ptr_t [TREE_LEAVES-1:0] distance_r;
-  ptr_t used_now;
-  ptr_t used_tree;
-  ptr_t used_ahead;
+  logic [AHEAD-1:0] item_fit;
+  logic [AHEAD-1:0] trig_fit;
+  logic             drained;
+  logic [AHEAD-1:0] item_fit_r;
+  logic [AHEAD-1:0] trig_fit_r;
+  logic             drained_r;
+  logic             drained_r2;
+  ptr_t             used_now;
 
   always_comb begin
-    ptr_t [TREE_LEAVES-1:0] level;
-    level = distance_r;
-    for (int width = TREE_LEAVES / 2; width >= 1; width = width / 2) begin
-      for (int node = 0; node < width; node++) begin
-        level[node] = (level[2*node] > level[2*node+1]) ? level[2*node] : level[2*node+1];
+    ptr_t distance;
+    item_fit = '1;
+    trig_fit = '1;
+    drained  = 1'b1;
+    for (int reader = 0; reader < CONSUMERS; reader++) begin
+      distance = wr_ptr_r - rd_ptr_r[reader];
+      for (int pushes = 0; pushes < AHEAD; pushes++) begin
+        item_fit[pushes] &= (distance < ptr_t'(ITEM_DEPTH - pushes));
+        trig_fit[pushes] &= (distance < ptr_t'(TRIG_DEPTH - pushes));
       end
+      drained &= (distance == '0);
     end
-    used_tree = level[0];
   end
 
-  // The occupancy is two cycles old, so the pushes since are added. Pops of
-  // those cycles are not yet seen, which can only refuse an entry early. The
-  // room flags are registered from next cycle's terms, because the push
-  // fans out to every queue entry.
-  assign used_ahead = used_tree + ptr_t'(push) + ptr_t'(push_r);
-
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!i_rst_n) begin
-      distance_r <= '0;
-      used_r <= '0;
+      item_fit_r <= '1;
+      trig_fit_r <= '1;
+      drained_r <= 1'b1;
+      drained_r2 <= 1'b1;
       push_r <= 1'b0;
       push_r2 <= 1'b0;
       item_room_r <= 1'b1;
       trig_room_r <= 1'b1;
     end else if (!idle_r) begin
-      for (int reader = 0; reader < TREE_LEAVES; reader++) begin
-        distance_r[reader] <= (reader < CONSUMERS) ? ptr_t'(wr_ptr_r - rd_ptr_r[reader]) : '0;
-      end
-      used_r <= used_tree;
+      item_fit_r <= item_fit;
+      trig_fit_r <= trig_fit;
+      drained_r <= drained;
+      drained_r2 <= drained_r;
       push_r <= push;
       push_r2 <= push_r;
-      item_room_r <= (used_ahead < ptr_t'(ITEM_DEPTH));
-      trig_room_r <= (used_ahead < ptr_t'(TRIG_DEPTH));
+      if (push && push_r) begin
+        item_room_r <= item_fit_r[2];
+        trig_room_r <= trig_fit_r[2];
+      end else if (push || push_r) begin
+        item_room_r <= item_fit_r[1];
+        trig_room_r <= trig_fit_r[1];
+      end else begin
+        item_room_r <= item_fit_r[0];
+        trig_room_r <= trig_fit_r[0];
+      end
     end
   end
 
   // The queue counts as empty only when no push of the last two cycles can
   // still be missing from the occupancy.
-  assign o_queue_empty = (used_r == '0) && !push && !push_r && !push_r2;
+  assign o_queue_empty = drained_r2 && !push && !push_r && !push_r2;
   assign o_next_number = number_r;
 
   // Exact occupancy for the assertions
@@ -530,7 +563,7 @@ module tw_trigger #(
     assign stay_item = mem_r[rd_ptr_r[reader][ADDR_W-1:0]];
     assign next_item = mem_r[rd_next[ADDR_W-1:0]];
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge queue_clk) begin
       if (!i_rst_n) begin
         rd_ptr_r[reader] <= '0;
         item_valid_r[reader] <= 1'b0;
@@ -542,7 +575,7 @@ module tw_trigger #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge queue_clk) begin
       if (!idle_r) begin
         item_r[reader] <= i_item_pop[reader] ? next_item : stay_item;
       end
@@ -568,7 +601,7 @@ module tw_trigger #(
       ? prev_lat_r : i_trig_lat;
   assign held = (rel_ptr_r != wr_ptr_r) && !at_or_after(rel_item.start, stale_base_r);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge queue_clk) begin
     if (!i_rst_n) begin
       stale_span_r  <= '0;
       stale_base_r  <= '0;
@@ -626,9 +659,13 @@ module tw_trigger #(
       |-> item_room_r);
 
   a_room_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      item_room_r == (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(ITEM_DEPTH))
-      && trig_room_r == (used_r + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(TRIG_DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !idle_r && !$past(
+      idle_r
+  ) |=> item_room_r == ($past(
+      used_now, 2
+  ) + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(ITEM_DEPTH)) && trig_room_r == ($past(
+      used_now, 2
+  ) + ptr_t'(push_r) + ptr_t'(push_r2) < ptr_t'(TRIG_DEPTH)));
 
   a_idle_triggerless :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -640,7 +677,10 @@ module tw_trigger #(
 
   a_idle_nothing_to_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      idle_r |-> (item_valid_r == '0) && (used_r == '0) && (stale_valid_r == '0));
+      idle_r |-> (item_valid_r == '0) && drained_r2 && (stale_valid_r == '0));
+
+  a_idle_nothing_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_r |-> pending_r == '0);
 
   a_awake_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_cycle == '0) |-> !idle_r);
