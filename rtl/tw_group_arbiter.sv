@@ -265,13 +265,12 @@ module tw_group_arbiter #(
   age_t [LEVEL2-1:0] level2_age;
   age_t [LEVEL2-1:0] level2_age_r;
   age_t oldest_age;
-  age_t oldest_age_r;
+  stamp_t oldest_back;
+  stamp_t oldest_back_r;  // cycles from the count back to the oldest stamp
   logic leaves_live;
   logic level1_live_r;
   logic level2_live_r;
   logic oldest_live_r;
-  stamp_t aged_stamp;
-  stamp_t floor_stamp;
   stamp_t oldest_stamp_r;
 
   assign leaves_live = (i_tot_open != '0) || (i_head_valid != '0) || rec_valid_r;
@@ -320,6 +319,12 @@ module tw_group_arbiter #(
     oldest_age = oldest_of_four(quad_age);
   end
 
+  // The front-end floor is a constant age, so the last stage of the tree
+  // takes it in place of a younger winner. The distance back also counts
+  // the cycles that the ages spent in the tree.
+  assign oldest_back = (oldest_age > age_t'(FE_LATENCY))
+      ? stamp_t'(oldest_age) + stamp_t'(TREE_STAGES) : stamp_t'(FE_LATENCY + TREE_STAGES);
+
   // Each stage loads while its input can hold an age and once more to clear,
   // so the tree of a group with nothing pending holds. An age that is not
   // zero was therefore loaded in the cycle before, and the count of its
@@ -354,23 +359,19 @@ module tw_group_arbiter #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      oldest_age_r <= '0;
+      oldest_back_r <= stamp_t'(FE_LATENCY + TREE_STAGES);
     end else if (level2_live_r || oldest_live_r) begin
-      oldest_age_r <= oldest_age;
+      oldest_back_r <= oldest_back;
     end
   end
 
-  // The front-end floor is a constant age, so its stamp needs no tree. Reset
-  // leaves the output FE_LATENCY behind a count of zero, which is where the
-  // coarse timer starts.
-  assign aged_stamp  = count_r - stamp_t'(oldest_age_r) - stamp_t'(TREE_STAGES);
-  assign floor_stamp = count_r - stamp_t'(FE_LATENCY + TREE_STAGES);
-
+  // Reset leaves the output FE_LATENCY behind a count of zero, which is
+  // where the coarse timer starts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oldest_stamp_r <= stamp_t'(-FE_LATENCY);
     end else begin
-      oldest_stamp_r <= (oldest_age_r > age_t'(FE_LATENCY)) ? aged_stamp : floor_stamp;
+      oldest_stamp_r <= count_r - oldest_back_r;
     end
   end
 
@@ -435,8 +436,9 @@ module tw_group_arbiter #(
   a_level2_clear_when_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !level2_live_r |-> level2_age_r == '0);
 
-  a_oldest_clear_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !oldest_live_r |-> oldest_age_r == '0);
+  a_oldest_floor_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !oldest_live_r |-> oldest_back_r == stamp_t'(FE_LATENCY + TREE_STAGES));
 
   a_channel_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
