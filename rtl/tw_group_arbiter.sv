@@ -253,24 +253,24 @@ module tw_group_arbiter #(
   assign o_rec = rec_r;
 
   // OLDEST PENDING STAMP
-  // The tree reduces ages taken against the count of one cycle, and the last
-  // stage turns the winner back into a stamp against the count three cycles
-  // on. The result is a few cycles old, which only makes it earlier than
-  // necessary.
-  localparam int TREE_STAGES = 3;
-
+  // The tree reduces ages taken against one count, which travels beside them
+  // and turns the winner back into a stamp at the end. The result is a few
+  // cycles old, which only makes it earlier than necessary.
   age_t [LEAVES-1:0] leaf_age;
   age_t [LEVEL1-1:0] level1_age;
   age_t [LEVEL1-1:0] level1_age_r;
   age_t [LEVEL2-1:0] level2_age;
   age_t [LEVEL2-1:0] level2_age_r;
   age_t oldest_age;
-  stamp_t oldest_back;
-  stamp_t oldest_back_r;  // cycles from the count back to the oldest stamp
+  age_t oldest_back;
+  age_t oldest_back_r;  // the winner's age, at least the front-end floor
   logic leaves_live;
   logic level1_live_r;
   logic level2_live_r;
   logic oldest_live_r;
+  stamp_t count_level1_r;
+  stamp_t count_level2_r;
+  stamp_t count_oldest_r;
   stamp_t oldest_stamp_r;
 
   assign leaves_live = (i_tot_open != '0) || (i_head_valid != '0) || rec_valid_r;
@@ -320,15 +320,13 @@ module tw_group_arbiter #(
   end
 
   // The front-end floor is a constant age, so the last stage of the tree
-  // takes it in place of a younger winner. The distance back also counts
-  // the cycles that the ages spent in the tree.
-  assign oldest_back = (oldest_age > age_t'(FE_LATENCY))
-      ? stamp_t'(oldest_age) + stamp_t'(TREE_STAGES) : stamp_t'(FE_LATENCY + TREE_STAGES);
+  // takes it in place of a younger winner.
+  assign oldest_back = (oldest_age > age_t'(FE_LATENCY)) ? oldest_age : age_t'(FE_LATENCY);
 
   // Each stage loads while its input can hold an age and once more to clear,
   // so the tree of a group with nothing pending holds. An age that is not
-  // zero was therefore loaded in the cycle before, and the count of its
-  // leaves is the count TREE_STAGES cycles back.
+  // zero was therefore loaded in the cycle before, in step with the count
+  // beside it. The count itself runs on, because the floor needs it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       level1_live_r <= 1'b0;
@@ -359,7 +357,7 @@ module tw_group_arbiter #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      oldest_back_r <= stamp_t'(FE_LATENCY + TREE_STAGES);
+      oldest_back_r <= age_t'(FE_LATENCY);
     end else if (level2_live_r || oldest_live_r) begin
       oldest_back_r <= oldest_back;
     end
@@ -369,9 +367,15 @@ module tw_group_arbiter #(
   // where the coarse timer starts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      count_level1_r <= '0;
+      count_level2_r <= '0;
+      count_oldest_r <= '0;
       oldest_stamp_r <= stamp_t'(-FE_LATENCY);
     end else begin
-      oldest_stamp_r <= count_r - oldest_back_r;
+      count_level1_r <= count_r;
+      count_level2_r <= count_level1_r;
+      count_oldest_r <= count_level2_r;
+      oldest_stamp_r <= count_oldest_r - stamp_t'(oldest_back_r);
     end
   end
 
@@ -438,7 +442,7 @@ module tw_group_arbiter #(
 
   a_oldest_floor_when_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !oldest_live_r |-> oldest_back_r == stamp_t'(FE_LATENCY + TREE_STAGES));
+    !oldest_live_r |-> oldest_back_r == age_t'(FE_LATENCY));
 
   a_channel_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
