@@ -39,27 +39,40 @@ module tw_encoder #(
   end
 
   // CONFIGURATION PIPELINE
-  // Each stage loads only when the configuration changes, so a static
-  // configuration costs no clock power and o_cfg is still i_cfg delayed.
+  // The stages shift together on a clock of their own, open while any stage
+  // differs from the one before it. An enable per stage that loads only a
+  // different value is dropped by synthesis as equal to loading always,
+  // which would clock these registers in every awake cycle.
   fe_cfg_t cfg_r1;
   fe_cfg_t cfg_r2;
   fe_cfg_t cfg_r3;
   fe_cfg_t cfg_r4;
   logic cfg_change;
+  logic cfg_moving;
+  logic cfg_clk;
 
   assign cfg_change = i_cfg != cfg_r1;
+  assign cfg_moving = cfg_change || (cfg_r1 != cfg_r2) || (cfg_r2 != cfg_r3) || (cfg_r3 != cfg_r4);
 
-  always_ff @(posedge i_clk) begin
+  tw_clock_gate u_cfg_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (cfg_moving),
+      .o_clk      (cfg_clk)
+  );
+
+  always_ff @(posedge cfg_clk) begin
     if (!i_rst_n) begin
       cfg_r1 <= '0;
       cfg_r2 <= '0;
       cfg_r3 <= '0;
       cfg_r4 <= '0;
     end else begin
-      if (cfg_change) cfg_r1 <= i_cfg;
-      if (cfg_r1 != cfg_r2) cfg_r2 <= cfg_r1;
-      if (cfg_r2 != cfg_r3) cfg_r3 <= cfg_r2;
-      if (cfg_r3 != cfg_r4) cfg_r4 <= cfg_r3;
+      cfg_r1 <= i_cfg;
+      cfg_r2 <= cfg_r1;
+      cfg_r3 <= cfg_r2;
+      cfg_r4 <= cfg_r3;
     end
   end
 
@@ -68,9 +81,9 @@ module tw_encoder #(
   // the whole line took a third of the period in buffers.
   (* keep *) logic [NUM_HALF_COPIES-1:0] half_copy_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge cfg_clk) begin
     if (!i_rst_n) half_copy_r <= '0;
-    else if (cfg_change) half_copy_r <= {NUM_HALF_COPIES{i_cfg.res == RES_HALF}};
+    else half_copy_r <= {NUM_HALF_COPIES{i_cfg.res == RES_HALF}};
   end
 
   // ODD HALF CLOCK
@@ -472,6 +485,11 @@ module tw_encoder #(
 
   a_cfg_delayed :
   assert property (i_rst_n [* ENC_LATENCY] |=> o_cfg == $past(i_cfg, ENC_LATENCY));
+
+  a_cfg_held :
+  assert property (!cfg_moving |=> $stable(
+      {cfg_r1, cfg_r2, cfg_r3, cfg_r4, half_copy_r}
+  ));
 
   a_half_copies :
   assert property (half_copy_r == {NUM_HALF_COPIES{cfg_r1.res == RES_HALF}});
