@@ -44,27 +44,47 @@ module tw_power_ctrl #(
 
   // FRONT-END CONFIGURATION
   // Shared fields are delayed once for the group and the enables per channel.
-  // A stage loads only when its input differs, so a held configuration costs
-  // no clock power.
+  // The stages shift together on a clock of their own, open while any stage
+  // differs from its input, because synthesis drops an enable per stage that
+  // loads only a different value.
   fe_cfg_t [CFG_DELAY-1:0] shared_r;
   logic [CFG_DELAY-1:0][CHANNELS-1:0] enable_r;
   fe_cfg_t shared_in;
+  logic cfg_moving;
+  logic cfg_clk;
 
   always_comb begin
     shared_in = i_fe_cfg;
     shared_in.enable = 1'b0;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    cfg_moving = (shared_r[0] != shared_in) || (enable_r[0] != i_ch_en);
+    for (int stage = 1; stage < CFG_DELAY; stage++) begin
+      if ((shared_r[stage] != shared_r[stage-1]) || (enable_r[stage] != enable_r[stage-1])) begin
+        cfg_moving = 1'b1;
+      end
+    end
+  end
+
+  tw_clock_gate u_cfg_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (cfg_moving),
+      .o_clk      (cfg_clk)
+  );
+
+  always_ff @(posedge cfg_clk) begin
     if (!i_rst_n) begin
       shared_r <= '0;
       enable_r <= '0;
     end else begin
-      if (shared_r[0] != shared_in) shared_r[0] <= shared_in;
-      if (enable_r[0] != i_ch_en) enable_r[0] <= i_ch_en;
+      shared_r[0] <= shared_in;
+      enable_r[0] <= i_ch_en;
       for (int stage = 1; stage < CFG_DELAY; stage++) begin
-        if (shared_r[stage] != shared_r[stage-1]) shared_r[stage] <= shared_r[stage-1];
-        if (enable_r[stage] != enable_r[stage-1]) enable_r[stage] <= enable_r[stage-1];
+        shared_r[stage] <= shared_r[stage-1];
+        enable_r[stage] <= enable_r[stage-1];
       end
     end
   end
@@ -86,6 +106,7 @@ module tw_power_ctrl #(
   logic [CHANNELS-1:0] enable_now;
   logic [CHANNELS-1:0] wake_nxt;
   logic [CHANNELS-1:0] wake_r;
+  logic state_clk;  // wake-up, idle counters and status
 
   // The walk selection only travels with the records, so its change wakes
   // no channel.
@@ -103,7 +124,7 @@ module tw_power_ctrl #(
   assign wake_nxt = (i_activity & enable_next) | (enable_next ^ enable_now)
       | {CHANNELS{shared_change}};
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge state_clk) begin
     if (!i_rst_n) begin
       wake_r <= '0;
     end else begin
@@ -118,6 +139,7 @@ module tw_power_ctrl #(
   // off for an enabled channel.
   logic [CHANNELS-1:0][IDLE_W-1:0] idle_r;
   logic [CHANNELS-1:0] closed_r;
+  logic [CHANNELS-1:0] gated_r;
   logic [CHANNELS-1:0] close_nxt;
   logic [CHANNELS-1:0] channel_open;
   logic [IDLE_W-1:0] idle_limit;
@@ -135,7 +157,7 @@ module tw_power_ctrl #(
     assign close_nxt[channel] = may_close && !wake_r[channel] && !i_tot_open[channel]
         && (closed_r[channel] || limit_reached);
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge state_clk) begin
       if (!i_rst_n) begin
         idle_r[channel]   <= '0;
         closed_r[channel] <= 1'b0;
@@ -151,6 +173,30 @@ module tw_power_ctrl #(
   end
 
   assign channel_open = wake_r | ~closed_r;
+
+  // STATE CLOCK
+  // The wake-up flags, idle counters, closed flags and gated status all
+  // hold while every channel is closed and quiet, so they share a gate that
+  // opens only when one of them would change.
+  logic [CHANNELS-1:0] counting;
+  logic [CHANNELS-1:0] gated_nxt;
+  logic state_moving;
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_counting
+    assign counting[channel] = wake_r[channel] || (!closed_r[channel] && (idle_r[channel] != '1));
+  end
+
+  assign gated_nxt = ~channel_open & {CHANNELS{!i_test_mode}};
+  assign state_moving = (wake_nxt != wake_r) || (close_nxt != closed_r) || (gated_nxt != gated_r)
+      || (counting != '0);
+
+  tw_clock_gate u_state_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (state_moving),
+      .o_clk      (state_clk)
+  );
 
   // CLOCK GATES
   logic group_open;
@@ -176,13 +222,11 @@ module tw_power_ctrl #(
   );
 
   // GATED STATUS
-  logic [CHANNELS-1:0] gated_r;
-
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge state_clk) begin
     if (!i_rst_n) begin
       gated_r <= '0;
     end else begin
-      gated_r <= ~channel_open & {CHANNELS{!i_test_mode}};
+      gated_r <= gated_nxt;
     end
   end
 
