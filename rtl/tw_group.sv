@@ -301,6 +301,7 @@ module tw_group #(
       .i_clk         (i_clk),
       .i_clk_write   (group_clk),
       .i_rst_n       (i_rst_n),
+      .i_test_mode   (i_test_mode),
       .i_count       (i_count),
       .i_hit_valid   (hit_valid),
       .i_hit         (hit),

@@ -9,6 +9,7 @@ module tw_group_buffer #(
     input  logic                                        i_clk,
     input  logic                                        i_clk_write,     // the group's gated clock
     input  logic                                        i_rst_n,
+    input  logic                                        i_test_mode,
     input  logic              [    tw_pkg::COUNT_W-1:0] i_count,
     input  logic                                        i_hit_valid,
     input  tw_pkg::conv_hit_t                           i_hit,
@@ -221,6 +222,7 @@ module tw_group_buffer #(
   // an entry holds the slot asked for when that slot is among the last loads,
   // and no tag is stored.
   ptr_t                index_r                                             [INDEX_SLOTS];
+  logic                index_clk;
   slot_t               last_slot_r;  // slot of the newest entry
   logic  [  INDEX_W:0] loads_r;  // entries written since reset, saturating
   logic                index_load;
@@ -239,7 +241,7 @@ module tw_group_buffer #(
       && ((in_count_r[STAMP_W-1:STEP_W] != last_slot_r) || (loads_r == '0));
   assign index_waddr = in_count_r[STEP_W+:INDEX_W];
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge index_clk) begin
     if (!i_rst_n) begin
       last_slot_r <= '0;
       loads_r <= '0;
@@ -269,7 +271,18 @@ module tw_group_buffer #(
   assign copy_wsel = COPY_W'(i_count[STEP_W+:INDEX_W] >> COPY_SHIFT);
   assign copy_rsel = COPY_W'(index_waddr >> COPY_SHIFT);
 
-  always_ff @(posedge i_clk) begin
+  // The index loads in two cycles a slot, so it sits behind a gate of its
+  // own. The gates that synthesis inserts for its entries, several to an
+  // entry, then see no free clock.
+  tw_clock_gate u_index_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (copy_load || index_load),
+      .o_clk      (index_clk)
+  );
+
+  always_ff @(posedge index_clk) begin
     if (!i_rst_n) begin
       index_copy_r <= '{default: '0};
       copy_step_r  <= 1'b0;
@@ -279,7 +292,7 @@ module tw_group_buffer #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge index_clk) begin
     for (int slot = 0; slot < INDEX_SLOTS; slot++) begin
       if (index_load && (index_waddr == INDEX_W'(slot))) begin
         index_r[slot] <= index_copy_r[slot>>COPY_SHIFT] + ptr_t'(copy_step_r);
@@ -345,14 +358,18 @@ module tw_group_buffer #(
       oldest_r <= '0;
       passed_r <= 1'b0;
       slot_passed_r <= 1'b0;
-      index_passed_r <= '0;
     end else begin
       oldest_r <= widen(in_oldest_r, in_count_r);
       passed_r <= at_or_after(oldest_r, req_r.stop);
       slot_passed_r <= at_or_after(oldest_r, {in_count_r[STAMP_W-1:STEP_W], {STEP_W{1'b0}}});
-      if (index_load) begin
-        index_passed_r[index_waddr] <= slot_passed_r;
-      end
+    end
+  end
+
+  always_ff @(posedge index_clk) begin
+    if (!i_rst_n) begin
+      index_passed_r <= '0;
+    end else if (index_load) begin
+      index_passed_r[index_waddr] <= slot_passed_r;
     end
   end
 
@@ -423,7 +440,23 @@ module tw_group_buffer #(
   assign take_stop_ptr = (take_stop_usable_r && (take_stop_age <= age_t'(used_r))) ? take_stop_entry_r
       : wr_ptr_r;
 
-  always_ff @(posedge i_clk) begin
+  // The held windows load only while a window comes in or is held, so they
+  // sit behind a gate of their own. No window is held in triggerless
+  // readout, where the gate stays closed.
+  logic window_open;
+  logic window_clk;
+
+  assign window_open = i_window_valid || take_valid_r || end_pass_r || window_held;
+
+  tw_clock_gate u_window_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (window_open),
+      .o_clk      (window_clk)
+  );
+
+  always_ff @(posedge window_clk) begin
     if (!i_rst_n) begin
       take_valid_r <= 1'b0;
     end else begin
@@ -431,7 +464,7 @@ module tw_group_buffer #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge window_clk) begin
     if (i_window_valid) begin
       take_written_r <= slot_written(take_slot, last_slot_r, loads_r);
       take_ptr_r <= index_r[take_slot[INDEX_W-1:0]];
@@ -444,7 +477,7 @@ module tw_group_buffer #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge window_clk) begin
     if (take_valid_r) begin
       win_start_ptr_r[win_wr_slot] <= take_start_ptr;
       win_stop_r[win_wr_slot] <= take_stop_r;
@@ -464,7 +497,7 @@ module tw_group_buffer #(
   // The pass test is registered like the frame end, and the test pointer
   // moves on only after it, so each test sees the window it ends. Windows
   // that came in ended are stepped over.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge window_clk) begin
     if (!i_rst_n) begin
       win_wr_r <= '0;
       win_end_r <= '0;
@@ -503,7 +536,7 @@ module tw_group_buffer #(
   assign taken_start_age = age_of(take_ptr_r, wr_next);
   assign after_start_age = age_of(win_start_ptr_r[win_after_slot], wr_next);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge window_clk) begin
     if (take_valid_r && (win_wr_slot == rd_next_slot)) begin
       held_age_r <= take_start_live ? taken_start_age : age_t'(used_step);
     end else if (window_done) begin
@@ -515,12 +548,20 @@ module tw_group_buffer #(
 
   // A record waiting at a full buffer can get in only once the oldest held
   // window has ended, so the group drops records stamped before that end.
+  // The stop is read only with the flag, which is set only while a window
+  // is held, so it keeps the window clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_blocked <= 1'b0;
-      o_blocked_stop <= '0;
     end else begin
       o_blocked <= cursor_event && window_held && !window_ended;
+    end
+  end
+
+  always_ff @(posedge window_clk) begin
+    if (!i_rst_n) begin
+      o_blocked_stop <= '0;
+    end else begin
       o_blocked_stop <= win_stop_r[win_rd_slot][SHORT_W-1:0];
     end
   end
@@ -812,11 +853,15 @@ module tw_group_buffer #(
   );
 
   // READ PIPELINE
+  // The read stages and the output queue run on a clock of their own, open
+  // while a read or marker is issued or in flight and while a word leaves.
+  logic read_open;
+  logic read_clk;
   // verilator lint_off UNUSEDSIGNAL
   tw_pkg::buf_hit_t rd1_hit_r;  // its spare bit is not read
   // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge read_clk) begin
     if (!i_rst_n) begin
       rd0_valid_r <= 1'b0;
       rd1_valid_r <= 1'b0;
@@ -826,20 +871,20 @@ module tw_group_buffer #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge read_clk) begin
     if (issue_read || issue_marker) begin
       rd0_r.marker <= issue_marker;
       rd0_r.req <= req_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge read_clk) begin
     if (rd0_valid_r) begin
       rd1_r <= rd0_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge read_clk) begin
     if (rd0_valid_r && !rd0_r.marker) begin
       rd1_hit_r <= read_data;
     end
@@ -897,19 +942,29 @@ module tw_group_buffer #(
   assign word_nxt = queue_more ? queue_mem[queue_behind] : push_word;
   assign word_load = o_word_valid ? pop && (queue_more || push) : push;
 
-  always_ff @(posedge i_clk) begin
+  assign read_open = issue_read || issue_marker || rd0_valid_r || rd1_valid_r || pop;
+
+  tw_clock_gate u_read_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (read_open),
+      .o_clk      (read_clk)
+  );
+
+  always_ff @(posedge read_clk) begin
     if (push) begin
       queue_mem[queue_wr_r] <= push_word;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge read_clk) begin
     if (word_load) begin
       word_r <= word_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge read_clk) begin
     if (!i_rst_n) begin
       queue_wr_r <= '0;
       queue_rd_r <= '0;
@@ -1042,6 +1097,15 @@ module tw_group_buffer #(
   a_held_start_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cursor_event && window_held |-> (held_start_ptr - head_r) <= used);
+
+  // Each gate of the buffer opens in every cycle in which a register behind
+  // it would change.
+  a_window_gate_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_waiting || end_skip || window_done || (window_held && write_en) |-> window_open);
+
+  a_read_gate_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push || word_load |-> read_open);
 
   a_ready_means_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

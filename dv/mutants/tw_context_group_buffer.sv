@@ -83,6 +83,7 @@ module tw_context_group_buffer (
       .i_clk         (i_clk),
       .i_clk_write   (write_clk),
       .i_rst_n       (i_rst_n),
+      .i_test_mode   (1'b0),
       .i_count       (count),
       .i_hit_valid   (i_hit_valid),
       .i_hit         (i_hit),

@@ -65,6 +65,7 @@ module tb_group_buffer;
       .i_clk         (clk),
       .i_clk_write   (clk),
       .i_rst_n       (rst_n),
+      .i_test_mode   (1'b0),
       .i_count       (count),
       .i_hit_valid   (hit_valid),
       .i_hit         (hit),
