@@ -8,6 +8,7 @@ module tw_cd_engine
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
     // active configuration
     input cal_mode_e i_cal_mode,
     input logic [HITS_LOG2_W-1:0] i_hits_log2,
@@ -330,7 +331,20 @@ module tw_cd_engine
   // on its way in, stage 3 writes the bin plus one. A bin written in the
   // cycle of a read returns stale or unknown data, so stage 2 takes the
   // value from stage 3 or from the write of the cycle before.
-  always_ff @(posedge i_clk) begin
+  //
+  // The stages are clocked only while a code is taken or in flight, so a
+  // collection that receives no code clocks none of them.
+  logic increment_clk;
+
+  tw_clock_gate u_increment_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (take || !increments_idle || last_valid_r),
+      .o_clk      (increment_clk)
+  );
+
+  always_ff @(posedge increment_clk) begin
     if (!i_rst_n) begin
       inc1_valid_r <= 1'b0;
       inc2_valid_r <= 1'b0;
@@ -344,7 +358,7 @@ module tw_cd_engine
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge increment_clk) begin
     if (take) begin
       inc1_bin_r <= BIN_W'(take_code);
     end
@@ -392,7 +406,19 @@ module tw_cd_engine
   // RAM keeps its read data because no read is issued meanwhile.
   assign advance = i_spare_ready;
 
-  always_ff @(posedge i_clk) begin
+  // Every register of the pass holds its idle value outside BUILD, so the
+  // pass is clocked only in BUILD and in the cycle that enters it.
+  logic build_clk;
+
+  tw_clock_gate u_build_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   ((state_r == CAL_BUILD) || (state_nxt == CAL_BUILD)),
+      .o_clk      (build_clk)
+  );
+
+  always_ff @(posedge build_clk) begin
     if (!i_rst_n) begin
       build_wait_r <= 1'b0;
       reading_r <= 1'b0;
@@ -416,7 +442,7 @@ module tw_cd_engine
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge build_clk) begin
     if (!i_rst_n) begin
       pass1_valid_r  <= 1'b0;
       pass2_valid_r  <= 1'b0;
@@ -463,7 +489,7 @@ module tw_cd_engine
   assign below_low_sum = {1'b0, below_low_r} + {1'b0, pass2_count_r[LOW_W-1:0]};
   assign pass2_sum_low = {below_low_r[LOW_W-2:0], round_bit} + {1'b0, pass2_count_r[LOW_W-1:0]};
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge build_clk) begin
     if (build_wait_r) begin
       below_low_r  <= round_start;
       below_high_r <= '0;
@@ -477,7 +503,7 @@ module tw_cd_engine
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge build_clk) begin
     if (advance) begin
       if (reading_r) begin
         pass1_bin_r <= read_bin_r;
@@ -565,12 +591,24 @@ module tw_cd_engine
     end
   end
 
+  // The RAM's own gates open on their row selects. One gate in front of
+  // them takes the free clock in their place.
+  logic histogram_clk;
+
+  tw_clock_gate u_histogram_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (ram_we || ram_re),
+      .o_clk      (histogram_clk)
+  );
+
   tw_ram_1r1w #(
       .DEPTH(NUM_TAPS),
       .WIDTH(HIST_W)
   ) u_histogram (
-      .i_clk      (i_clk),
-      .i_clk_write(i_clk),
+      .i_clk      (histogram_clk),
+      .i_clk_write(histogram_clk),
       .i_we       (ram_we),
       .i_waddr    (ram_waddr),
       .i_wdata    (ram_wdata),
@@ -689,6 +727,12 @@ module tw_cd_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == CAL_COLLECT) |-> (int'(channel_r) < NUM_CHANNELS))
   else $error("cd engine: collecting a channel the build does not have");
+
+  build_pass_quiet_outside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != CAL_BUILD) |-> !build_wait_r &&
+      !reading_r && (read_bin_r == '0) && !pass1_valid_r && !pass2_valid_r && !pass3_valid_r &&
+      !pass4_valid_r && !pass5_valid_r && !word_valid_r && !swap_pending_r)
+  else $error("cd engine: build pass state outside BUILD");
 
   abandon_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abandon |-> (state_r == CAL_CLEAR) &&

@@ -282,6 +282,7 @@ module tw_tdc #(
   ) u_cd_engine (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_test_mode    (i_test_mode),
       .i_cal_mode     (cfg.cal_mode),
       .i_hits_log2    (cfg.hits_log2),
       .i_cal_timeout  (cfg.cal_timeout),

@@ -48,6 +48,7 @@ module tw_formal_order (
   ) u_engine (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_test_mode    (1'b0),
       .i_cal_mode     (i_cal_mode),
       .i_hits_log2    (i_hits_log2),
       .i_cal_timeout  (i_cal_timeout),

@@ -67,6 +67,7 @@ module tb_cd_engine #(
   ) u_engine (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_test_mode    (1'b0),
       .i_cal_mode     (cal_mode),
       .i_hits_log2    (hits_log2),
       .i_cal_timeout  (cal_timeout),
