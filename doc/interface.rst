@@ -1081,11 +1081,27 @@ clocks its encoder and edge assembler. A group's gate clocks the group's
 channel FIFOs, the arbiter's grant and output register, the lookup, and the
 input stage, write pointer and RAM write port of the group buffer. Each
 channel FIFO has one more gate of its own behind the group's gate, open in
-the cycles with a write or a pop. The coarse timer, the registers, span
-completion, the time index, the buffer scans with the RAM read port, the
-merger, the formatter, the table store with its RAMs and the histogram RAM
-keep the free clock, so a group whose gate is closed still passes every
-frame end on time. The coincidence trigger, its registers and the trigger
+the cycles with a write or a pop, and so have the encoder's configuration
+stages, open while a configuration change passes through them. The coarse
+timer, the registers, span completion, the buffer scans with the RAM read
+port, the merger, the formatter and the table store with its RAMs keep the
+free clock, so a group whose gate is closed still passes every frame end on
+time. Some register banks on the free clock have a gate of their own, open
+only in the cycles in which they can change:
+
+* the group buffer's time index, in the two cycles of each index slot that
+  load it;
+* the group buffer's held windows, while a window comes in or is held;
+* the group buffer's read stages and output queue, while a read or marker
+  is issued or in flight and while a word leaves;
+* the code-density engine's increment stages while a code is counted, its
+  build pass in BUILD and the cycle that enters it, and the histogram RAM in
+  the cycles that read or write it;
+* the power controller's configuration delay while a configuration change
+  passes through it, and its wake-up flags, idle counters and gated status
+  while one of them changes.
+
+None of these gates changes what a port or register shows. The coincidence trigger, its registers and the trigger
 unit's event number have gates of their own, described in their sections.
 The coarse timer's frame number has a gate that opens at every frame end,
 and TRIG_COUNT one that opens on every counted trigger. Both are forced
