@@ -214,6 +214,20 @@ module tw_group_buffer #(
     end
   end
 
+  // The live tests of a released window read a copy of the write pointer,
+  // because the pointer's fan-out put the window's start select, which
+  // drives every slot of the window store, past the period. The copy is
+  // kept, so that synthesis does not merge it back.
+  (* keep *) ptr_t wr_ptr_take_r;
+
+  always_ff @(posedge i_clk_write) begin
+    if (!i_rst_n) begin
+      wr_ptr_take_r <= '0;
+    end else if (write_en) begin
+      wr_ptr_take_r <= wr_ptr_take_r + 1'b1;
+    end
+  end
+
   // TIME INDEX
   // The entry of slot a (stamps 128 a to 128 a + 127) holds the write pointer
   // seen while the write stage count equals 128 a, before that cycle's write.
@@ -433,12 +447,12 @@ module tw_group_buffer #(
 
   // An entry that is not live any more gives the head instead, which the
   // scan may then read from without loss.
-  assign take_age = age_of(take_ptr_r, wr_ptr_r);
+  assign take_age = age_of(take_ptr_r, wr_ptr_take_r);
   assign take_start_live = take_written_r && (take_age <= age_t'(used_r));
   assign take_start_ptr = take_start_live ? take_ptr_r : head_r;
-  assign take_stop_age = age_of(take_stop_entry_r, wr_ptr_r);
+  assign take_stop_age = age_of(take_stop_entry_r, wr_ptr_take_r);
   assign take_stop_ptr = (take_stop_usable_r && (take_stop_age <= age_t'(used_r))) ? take_stop_entry_r
-      : wr_ptr_r;
+      : wr_ptr_take_r;
 
   // The held windows load only while a window comes in or is held, so they
   // sit behind a gate of their own. No window is held in triggerless
@@ -1011,6 +1025,9 @@ module tw_group_buffer #(
   a_index_copy_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       index_load |-> index_copy_r[copy_rsel] + ptr_t'(copy_step_r) == wr_ptr_r);
+
+  a_take_copy_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_take_r == wr_ptr_r);
 
   a_used_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used == wr_ptr_r - head_r);
