@@ -1081,9 +1081,9 @@ clocks its encoder and edge assembler. A group's gate clocks the group's
 channel FIFOs, the arbiter's grant and output register, the lookup, and the
 input stage, write pointer and RAM write port of the group buffer. Each
 channel FIFO has one more gate of its own behind the group's gate, open in
-the cycles with a write or a pop, and so have the encoder's configuration
-stages, open while a configuration change passes through them. The coarse
-timer, the registers, span completion, the buffer scans with the RAM read
+the cycles with a write or a pop. The encoder's configuration stages have
+a gate behind the channel's gate, open while a configuration change passes
+through them. The coarse timer, the registers, span completion, the buffer scans with the RAM read
 port, the merger, the formatter and the table store with its RAMs keep the
 free clock, so a group whose gate is closed still passes every frame end on
 time. Some register banks on the free clock have a gate of their own, open
@@ -1101,8 +1101,9 @@ only in the cycles in which they can change:
   passes through it, and its wake-up flags, idle counters and gated status
   while one of them changes.
 
-None of these gates changes what a port or register shows. The coincidence trigger, its registers and the trigger
-unit's event number have gates of their own, described in their sections.
+None of these gates changes what a port or register shows. The
+coincidence trigger, its registers and the trigger unit's event number have
+gates of their own, described in their sections.
 The coarse timer's frame number has a gate that opens at every frame end,
 and TRIG_COUNT one that opens on every counted trigger. Both are forced
 open by reset and ``i_test_mode``.
