@@ -9,7 +9,8 @@ added R19 to R22. The redesign of the time index, the triggered budget and
 the power structure had its own review, which added C1 to C4, and the faults
 found while building it are R23 to R30. The coincidence trigger had its own
 review, which added K1 and K2, and so did the time-walk correction, which
-added W1 to W5. Each row gives the failing case, its severity,
+added W1 to W5. W6 was found later by reasoning about the number wrap, not
+by a review. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
 ``+TEST`` case.
@@ -493,8 +494,13 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        against 1.739 ns.
      - Medium
      - The add and clamp have a stage of their own. The last stage keeps
-       one 12-bit subtraction, with C - 1 prepared a stage earlier.
-     - make synth, worst paths through the unit
+       one 12-bit subtraction, with C - 1 prepared a stage earlier. The
+       13 x 9 slope product, which still missed the clock at eight
+       channels, is formed as two 13 x 4 partial products in one stage and
+       summed in the next, so the unit has six stages and adds six cycles
+       of latency.
+     - make synth and make synth-layout, worst paths through the unit;
+       walk proof at six stages
    * - W5
      - A reload of 2,048 words that steals one stream cycle a write, at
        8 MHz per channel on 64 channels, builds a backlog of about 1,800
@@ -517,3 +523,16 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        channels at 4 MHz a channel, the stream ready 90% of cycles, no hit
        lost); walk_bank proof (no host access during the clearing pass,
        also one set up in reset)
+   * - W6
+     - The bank left at a switch is freed by a header whose frame or event
+       number is at least the number at the switch. After the 40-bit
+       number wraps (about 90 days of frames), a header numbered near zero
+       never frees a bank left near the top, and the host is refused that
+       bank for good.
+     - Medium
+     - Numbers are compared modulo 2^40: a header frees the bank when its
+       number is equal to or newer than the switch's, by the sign of the
+       difference.
+     - walk (its bank-state bench starts the frame and event numbers just
+       before the wrap); walk_bank proof with numbers that start anywhere
+       and wrap
