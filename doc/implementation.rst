@@ -620,17 +620,26 @@ them:
   idle group toggles none of its gates. Its read port, the calibration
   tables and the histogram keep the free clock, because the buffer scans
   and the engine run while a group is closed.
-- The trigger unit holds its registers while the block is triggerless and
-  its queue is drained.
+- The trigger unit holds its registers, behind a gate of its own, while
+  the block is triggerless and its queue is drained.
 - The group's leading-edge flag gate of the coincidence trigger takes the
   free clock. Clocking it from the group clock would save most of the
   0.7 uW at the three gates' clock pins, but puts one gate behind another.
 
-The encoder's configuration stages are clocked in every cycle of an awake
-channel. Each stage loads only when its input differs from it, which leaves
-the same value as loading it always, so synthesis drops the enable and
-inserts no gate for these 100 registers a channel. The walk selection's 8
-registers a channel added 58 uW at 8 MHz, so the stages take an estimated
-0.7 mW of the encoders' shared 1.02 mW. A clock gate of their own, open
-while any stage differs from the one before it, would remove that share. It
-changes every power figure and was neither built nor measured.
+The encoder's configuration stages once loaded each only when its input
+differed from it, which leaves the same value as loading it always, so
+synthesis dropped the enable and clocked these 100 registers a channel in
+every awake cycle. They now shift together behind a gate of their own, open
+while any stage differs from the one before it.
+
+The trigger unit's queue had about 17 inserted gates an entry on the free
+clock, and its pointers and pending flags had none, so holding the queue by
+enables saved nothing. One gate of the unit's own now clocks the queue, its
+readers, the windows and the stale horizon, and is closed while the block
+is triggerless with the queue drained. The arbiter's oldest-stamp tree
+loads only while its inputs can hold an age, and the group buffer's time
+index, held windows and read stages, the code-density engine's increment
+stages, build pass and histogram, and the power controller's configuration
+delay and idle state each have gates of their own. The count chain beside
+the arbiter's ages and the group buffer's span registers still load every
+cycle, because their values follow the coarse count.

@@ -86,7 +86,7 @@ is known. The targets that are missed stand in the known issues at the end.
   internal trigger follows every rule of triggered readout.
 - Time-walk correction of TOT hits by a piecewise-linear function of their
   width, 32 segments per channel, in two table banks that the host
-  reprograms while the other is in force. The unit adds five cycles of
+  reprograms while the other is in force. The unit adds six cycles of
   latency and never takes a stream cycle.
 - Frame and event headers with 40-bit numbers, trailers with hit count,
   lost count and CRC-32, and a registered skid buffer on the stream.
@@ -201,17 +201,10 @@ figure.
   figure, so the ratio with the macros cannot be met, and the cells' idle
   power has risen since release 1.0 without a per-unit trace
   ([Implementation](doc/implementation.rst), Power).
-- The encoder's configuration stages (100 registers a channel) are clocked
-  in every cycle of an awake channel, because synthesis drops their
-  redundant enable, and take an estimated 0.7 mW that a gate of their own
-  would remove, which was neither built nor measured.
 - At EXTERNAL the coincidence trigger draws 0.7 uW at its three clock
   gates' clock pins beyond its cells' 0.5 uW of leakage, because clocking
   the group's flag gate from the group clock would put one gate behind
   another.
-- The synthesis constraints (`syn/constraints.sdc`) give `o_coinc` no output
-  delay, so synthesis leaves that port untimed, and only the layout
-  constraints time it.
 - `make ci` misses its half hour (Measured results) and would pass two hours
   on two loaded cores, because every run keeps its seed, load, length and
   checks in both simulators and the 520 runs carry most of the cost.
