@@ -50,9 +50,12 @@ export PRE_DETAIL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/cover_regfiles.tcl
 # The reset is left untimed until the placed netlist has buffered it.
 export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/time_reset.tcl
 
-# Hold is repaired on global route wires with 50 ps in hand. The extracted
+# Hold is repaired on global route wires. Between registers the extracted
+# wires took back at most 9 ps of it, so 20 ps are kept in hand. The extracted
 # tree reaches the output registers up to 42 ps earlier than the estimate at
-# the fast corner, while io_clk is ideal and stays put, so with 10 ps in hand
-# the outputs ended up to 14 ps short of hold, and with 50 ps the closest
-# keeps 5 ps. Between registers the extracted wires took back at most 9 ps.
-export HOLD_SLACK_MARGIN = 50
+# the fast corner, while io_clk is ideal and stays put, so the paths into the
+# output ports get their own margin while the global route step repairs them
+# (output_hold.tcl). A margin of 50 ps everywhere cost 19,733 hold buffers.
+export HOLD_SLACK_MARGIN = 20
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold_release.tcl
