@@ -23,6 +23,7 @@ def read_lines(path):
 def read_summary(path):
     slack = {}
     wiring = None
+    hold_buffers = None
     for number, line in enumerate(read_lines(path), 1):
         words = line.split()
         if len(words) == 3 and words[0] in ("setup_slack", "hold_slack") and words[1] in CORNERS:
@@ -32,9 +33,11 @@ def read_summary(path):
                 fail(f"{path}:{number}: unparsed line: {line}")
         elif len(words) == 2 and words[0] == "wiring_faults" and words[1].isdigit():
             wiring = int(words[1])
+        elif len(words) == 2 and words[0] == "hold_buffers" and words[1].isdigit():
+            hold_buffers = int(words[1])
         else:
             fail(f"{path}:{number}: unparsed line: {line}")
-    return slack, wiring
+    return slack, wiring, hold_buffers
 
 
 # RULE VIOLATIONS
@@ -126,7 +129,7 @@ def main():
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
 
-    slack, wiring = read_summary(reports / "6_signoff.rpt")
+    slack, wiring, hold_buffers = read_summary(reports / "6_signoff.rpt")
     router_drc = count_violations(reports / "5_route_drc.rpt")
     final_drc = count_violations(reports / "6_drc.rpt")
     macros = read_macros(reports / "6_macros.rpt")
@@ -151,6 +154,25 @@ def main():
             print(f"{name} {metrics[key]}")
         else:
             fail(f"{metrics_file}: no {key}")
+
+    # HOLD BUFFERS
+    # Hold is repaired after clock tree synthesis and again on global route
+    # wires. Each step records the buffers it inserted.
+    inserted = 0
+    for step, stage in (("4_1_cts", "cts"), ("5_1_grt", "globalroute")):
+        step_file = logs / f"{step}.json"
+        key = f"{stage}__design__instance__count__hold_buffer"
+        step_metrics = json.loads(step_file.read_text()) if step_file.is_file() else {}
+        if key in step_metrics:
+            print(f"hold_buffers_{stage} {step_metrics[key]}")
+            inserted += step_metrics[key]
+        else:
+            fail(f"{step_file}: no {key}")
+    print(f"hold_buffers_inserted {inserted}")
+    if hold_buffers is None:
+        fail("no count of hold buffers in the final layout")
+    else:
+        print(f"hold_buffers_final {hold_buffers}")
 
     # VERDICTS
     check_macros(macros)

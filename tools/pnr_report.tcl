@@ -8,6 +8,17 @@ foreach corner $::env(CORNERS) {
   puts $summary [format "hold_slack %s %.2f" $corner [worst_slack -min -corner $corner]]
 }
 
+# HOLD BUFFERS
+# Repair names every hold buffer it inserts hold followed by a number. Those
+# that later steps kept are counted.
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $summary "hold_buffers $hold_buffers"
+
 # WIRING AND RULES
 # The router's own count is in 5_route_drc.rpt. The finished layout, with
 # fill, is checked again here.
