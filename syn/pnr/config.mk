@@ -50,12 +50,14 @@ export PRE_DETAIL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/cover_regfiles.tcl
 # The reset is left untimed until the placed netlist has buffered it.
 export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/time_reset.tcl
 
-# Hold is repaired on global route wires. Between registers the extracted
-# wires took back at most 9 ps of it, so 20 ps are kept in hand. The extracted
-# tree reaches the output registers up to 42 ps earlier than the estimate at
-# the fast corner, while io_clk is ideal and stays put, so the paths into the
-# output ports get their own margin while the global route step repairs them
-# (output_hold.tcl). A margin of 50 ps everywhere cost 19,733 hold buffers.
+# Hold is repaired after clock tree synthesis and again on global route
+# wires, with 20 ps in hand. Between registers the extracted wires took back
+# up to 9 ps of it. The extracted tree reaches the output registers up to
+# 47 ps earlier than the global route estimate at the fast corner, while
+# io_clk is ideal and stays put, so the paths into the output ports are
+# repaired with 50 ps more (output_hold.tcl) and kept 19 ps at the end.
+# With 50 ps on every path repair inserted 25,184 hold buffers, against
+# 12,496 with these settings.
 export HOLD_SLACK_MARGIN = 20
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold_release.tcl

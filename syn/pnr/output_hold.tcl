@@ -1,6 +1,6 @@
 # OUTPUT HOLD MARGIN
 # Hold is repaired on global route wires, where the clock tree reaches the
-# registers behind the output ports up to 42 ps later at the fast corner than
+# registers behind the output ports up to 47 ps later at the fast corner than
 # on the extracted layout. io_clk is ideal and does not move with it, so these
 # paths alone are repaired against 50 ps more hold uncertainty than the
 # constraints give. Paths between registers see both clocks move and keep
