@@ -38,6 +38,14 @@ export CORE_AREA = 2.16 2.16 187.92 311.76
 export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/place_macros.tcl
 export MACRO_ROWS_HALO_X = 12.96
 
+# Rows also keep 8.64 um from a macro's bottom and top edge, the distance
+# from the spine to the core edge, so no cell sits under or over the spine.
+# A hold buffer placed under the register files' bottom corner was wired up
+# the M5 track beside their pin edge and down to M4 between two pins, where
+# the via overlapped the cover (cover_regfiles.tcl) in a short that detailed
+# routing did not clear.
+export MACRO_ROWS_HALO_Y = 8.64
+
 # The router enters the register files' pins only from outside once their
 # footprint is obstructed on M4. Without the cover it left 2,259 violations
 # on this floorplan, nearly all on M4 in the 0.1 um strip that the register
