@@ -814,12 +814,23 @@ can reach the unit after any of these events, because frames and events
 leave in order, window starts never go back, and a window never starts
 more than 8,191 cycles before its trigger.
 
+Frame and event numbers wrap at 2^40, so the unit compares them modulo
+2^40. Of two numbers less than 2^39 apart, the newer is the one that lies
+less than 2^39 ahead of the other, and "at least" in event 1 means equal
+or newer. Event 2 is decided the same way, with the header's number
+against the number of the first trigger at or after B + 8,192. A bank is
+freed within a few frames of its switch, far inside 2^39 frames or
+triggers, so the compare holds across the wrap.
+
 Seen from the stream, the unit takes in a header when at most seven words
-ahead of it remain to be transferred. So the bank is free once that header
-has been transferred, and busy while eight or more words ahead of the
-header wait. Under event 3 the bank is free at most 16 cycles after the
-last trailer has been transferred, and busy while eight or more words
-ahead of that trailer wait.
+ahead of it remain to be transferred (its six stages and the formatter's
+output register, because the formatter's skid register is empty whenever
+the unit takes a word). So the bank is free once that header has been
+transferred, and busy while eight or more words ahead of the header wait.
+Under event 3 the bank is free at most 16 cycles after the last trailer
+has been transferred, and busy while nine or more words ahead of that
+trailer wait. The readout queue can empty while the trailer still waits
+in front of the unit, with eight words ahead of it.
 
 A change of MODE.walk alone frees and takes no bank. A later switch back,
 before the bank left at B is free, makes that bank the bank in force
@@ -882,7 +893,7 @@ and WALK_ADDR to 0.
 Latency
 ~~~~~~~
 
-The unit sits between the frame merger and the formatter and adds five
+The unit sits between the frame merger and the formatter and adds six
 cycles to the latency of every word, corrected or not. It takes one word a
 cycle and sends one word a cycle, and it stalls as a whole while the stream
 stalls, so corrections never delay the stream. The close deadlines and
@@ -1081,12 +1092,29 @@ clocks its encoder and edge assembler. A group's gate clocks the group's
 channel FIFOs, the arbiter's grant and output register, the lookup, and the
 input stage, write pointer and RAM write port of the group buffer. Each
 channel FIFO has one more gate of its own behind the group's gate, open in
-the cycles with a write or a pop. The coarse timer, the registers, span
-completion, the time index, the buffer scans with the RAM read port, the
-merger, the formatter, the table store with its RAMs and the histogram RAM
-keep the free clock, so a group whose gate is closed still passes every
-frame end on time. The coincidence trigger, its registers and the trigger
-unit's event number have gates of their own, described in their sections.
+the cycles with a write or a pop. The encoder's configuration stages have
+a gate behind the channel's gate, open while a configuration change passes
+through them. The coarse timer, the registers, span completion, the buffer scans with the RAM read
+port, the merger, the formatter and the table store with its RAMs keep the
+free clock, so a group whose gate is closed still passes every frame end on
+time. Some register banks on the free clock have a gate of their own, open
+only in the cycles in which they can change:
+
+* the group buffer's time index, in the two cycles of each index slot that
+  load it;
+* the group buffer's held windows, while a window comes in or is held;
+* the group buffer's read stages and output queue, while a read or marker
+  is issued or in flight and while a word leaves;
+* the code-density engine's increment stages while a code is counted, its
+  build pass in BUILD and the cycle that enters it, and the histogram RAM in
+  the cycles that read or write it;
+* the power controller's configuration delay while a configuration change
+  passes through it, and its wake-up flags, idle counters and gated status
+  while one of them changes.
+
+None of these gates changes what a port or register shows. The
+coincidence trigger, its registers and the trigger unit's event number have
+gates of their own, described in their sections.
 The coarse timer's frame number has a gate that opens at every frame end,
 and TRIG_COUNT one that opens on every counted trigger. Both are forced
 open by reset and ``i_test_mode``.
@@ -1168,6 +1196,12 @@ without a wait state (``o_pready`` high in the first access cycle). Reads
 have one wait state: ``o_pready`` is low in the first access cycle and high
 in the second. A WALK_DATA read that succeeds has two. ``i_pprot`` is ignored. Byte strobes apply to read-write
 fields. Unused bits read as 0 and ignore writes.
+
+The block takes a transfer's address, direction, write data and strobes in
+its setup cycle, as APB4 holds them from setup to the end of the access,
+and an access cycle must follow every setup cycle. A write takes effect at
+the rising edge that ends its access cycle, so a transfer that follows it,
+back to back or later, finds the write done.
 
 ``o_pslverr`` is set, with ``o_pready``, for an unmapped address, an address
 that is not a multiple of four, a STAT_LOST entry of a channel the build
@@ -1510,4 +1544,4 @@ Limits
    * - time-walk correction c
      - 0 to 4,095 output LSBs, so a hit moves back by at most one cycle
    * - stream latency added by the time-walk unit
-     - 5 cycles
+     - 6 cycles
