@@ -43,7 +43,9 @@ export MACRO_ROWS_HALO_X = 12.96
 # A hold buffer placed under the register files' bottom corner was wired up
 # the M5 track beside their pin edge and down to M4 between two pins, where
 # the via overlapped the cover (cover_regfiles.tcl) in a short that detailed
-# routing did not clear.
+# routing did not clear. With these rows cut, the same netlist routed from a
+# global route with 50 ps of hold margin had no violation, and no via on
+# that track lies between two pins.
 export MACRO_ROWS_HALO_Y = 8.64
 
 # The router enters the register files' pins only from outside once their
@@ -64,8 +66,8 @@ export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/time_reset.tcl
 # 47 ps earlier than the global route estimate at the fast corner, while
 # io_clk is ideal and stays put, so the paths into the output ports are
 # repaired with 50 ps more (output_hold.tcl) and kept 19 ps at the end.
-# With 50 ps on every path repair inserted 25,184 hold buffers, against
-# 12,496 with these settings.
+# With 50 ps on every path repair inserted 19,909 hold buffers, against
+# 6,604 with these settings, on the same placement.
 export HOLD_SLACK_MARGIN = 20
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold_release.tcl
