@@ -38,6 +38,16 @@ export CORE_AREA = 2.16 2.16 187.92 311.76
 export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/place_macros.tcl
 export MACRO_ROWS_HALO_X = 12.96
 
+# Rows also keep 8.64 um from a macro's bottom and top edge, the distance
+# from the spine to the core edge, so no cell sits under or over the spine.
+# A hold buffer placed under the register files' bottom corner was wired up
+# the M5 track beside their pin edge and down to M4 between two pins, where
+# the via overlapped the cover (cover_regfiles.tcl) in a short that detailed
+# routing did not clear. With these rows cut, the same netlist routed from a
+# global route with 50 ps of hold margin had no violation, and no via on
+# that track lies between two pins.
+export MACRO_ROWS_HALO_Y = 8.64
+
 # The router enters the register files' pins only from outside once their
 # footprint is obstructed on M4. Without the cover it left 2,259 violations
 # on this floorplan, nearly all on M4 in the 0.1 um strip that the register
@@ -50,9 +60,14 @@ export PRE_DETAIL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/cover_regfiles.tcl
 # The reset is left untimed until the placed netlist has buffered it.
 export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/time_reset.tcl
 
-# Hold is repaired on global route wires with 50 ps in hand. The extracted
-# tree reaches the output registers up to 42 ps earlier than the estimate at
-# the fast corner, while io_clk is ideal and stays put, so with 10 ps in hand
-# the outputs ended up to 14 ps short of hold, and with 50 ps the closest
-# keeps 5 ps. Between registers the extracted wires took back at most 9 ps.
-export HOLD_SLACK_MARGIN = 50
+# Hold is repaired after clock tree synthesis and again on global route
+# wires, with 20 ps in hand. Between registers the extracted wires took back
+# up to 9 ps of it. The extracted tree reaches the output registers up to
+# 47 ps earlier than the global route estimate at the fast corner, while
+# io_clk is ideal and stays put, so the paths into the output ports are
+# repaired with 50 ps more (output_hold.tcl) and kept 19 ps at the end.
+# With 50 ps on every path repair inserted 19,909 hold buffers, against
+# 6,604 with these settings, on the same placement.
+export HOLD_SLACK_MARGIN = 20
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/output_hold_release.tcl
