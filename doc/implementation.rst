@@ -21,25 +21,27 @@ results.
      - 64 channels (``make synth``)
      - 8 channels (``make synth-layout``)
    * - Cells
-     - 753,410
-     - 113,040
+     - 769,101
+     - 115,262
    * - Registers
-     - 148,755
-     - 25,500
+     - 152,347
+     - 25,656
    * - Area (um^2)
-     - 151,017
-     - 23,212
+     - 152,923
+     - 23,424
    * - Register bits behind clock gates
-     - 96.5%
-     - 96.3%
-   * - Worst / total slack by ideal clocks, tree before the time-walk
-       correction
-     - -53.8 / -5,311 ps (205 failing endpoints)
-     - -74.0 / -13,164 ps (305 failing endpoints)
+     - 98.6%
+     - 98.4%
+   * - Worst / total slack by ideal clocks, tree of the time-walk release
+       before the timing work below
+     - -100.8 / -8,961 ps (269 failing endpoints)
+     - -50.8 / -753 ps (19 failing endpoints)
+   * - The same, final RTL
+     - -100.6 / -2,538 ps (133 failing endpoints)
+     - -37.7 / -432 ps (12 failing endpoints)
 
-What the time-walk feature adds in cells and registers, and how the
-register block's access errors were taken off its select decode, is given
-in Tools, sections Timing and Time-walk paths.
+The arbiter keeps eight copies of its count at 64 channels, one a group,
+which we counted in the netlist.
 
 Timing
 ~~~~~~
@@ -49,26 +51,45 @@ so nets of high fan-out dominate them, and the eight-channel layout meets
 the clock at both corners. How we read the two figures of a run is given in
 Tools, section Timing.
 
-At 64 channels the failing endpoints fall into four families, none of them
-in the time-walk unit. The APB write strobe into the lost counters' clock
-gates (the worst path) and the reset into the channel FIFOs are fan-out that
-buffering serves. The arbiter's oldest-stamp compares (two 15-bit compares
-in series) and the trigger unit's distance into its room flag (-89.0 ps)
-are logic depth.
+These changes took away the families that led before:
 
-At eight channels they are the reset into one channel FIFO and the
-time-walk unit's 13 x 9 slope multiply, a ripple of about 20 adders in one
-stage. Two attempts at the unit's timing came before this miss. Splitting
-the multiply across the table stage passed at eight channels but failed
-stage 2 by 133 ps at 64, and a sixth stage would change the latency that the
-specification states. The same logic fails in one build and passes in the
-other.
+- The register block takes a transfer's kind, write data and strobes in
+  its setup cycle, so no APB input reaches a counter, an enable or a clock
+  gate in the access cycle (104 endpoints at 64 channels).
+- The channel FIFO's entry enables no longer wait for the pop, which
+  carried the reset through the lookup's ready (62 endpoints).
+- Each group keeps a copy of the arbiter's count that synthesis may not
+  merge with another, and the oldest-stamp tree takes groups of four, so
+  each stage has one compare level (99 endpoints).
+- The trigger unit picks its room flags from compares registered a cycle
+  earlier.
+- The time-walk unit forms the 13 x 9 slope product as two 13 x 4 partial
+  products in one stage and sums them in the next, and its base
+  subtraction takes a carry select ahead of the table address.
+
+At 64 channels 133 endpoints still fail:
+
+- 110 start at a group's arbiter count (-43.9 ps). Its copy still fans out
+  to the group's eight FIFO heads and the first stage of the oldest-stamp
+  tree, which layout buffering serves.
+- 5 start at the trigger unit's queue item and end at the merger's close
+  cursor, whose 40-bit frame increment follows the item's compare
+  (-100.6 ps, the worst path).
+- 8 start at a group buffer's window read pointer and end at its end
+  pointer (-23.7 ps).
+- 5 start at an edge assembler's configuration and end at its window flags
+  (-39.2 ps).
+- 4 are the register block's lost counters and 1 the power controller's
+  shared state (-39.5 ps and less).
+
+At eight channels all 12 failing endpoints start at the trigger unit's
+relative pointer and end at its pending flags (-37.7 ps). No failing path
+goes through the time-walk unit in either build.
 
 Runs of two trees that differ by a few lines in one unit moved the worst
 slack of unchanged units by up to 100 ps, so these figures are noisy. The
-latest path of the layout estimate in both builds is the time-walk unit's
-table address, from the merger's word register through the base
-subtraction and the segment shift into the bank's macro.
+layout estimate meets the clock by 1 ps at 64 channels and by 12 ps at
+eight, and the routed layout meets it by 105.8 ps at WC.
 
 Layout
 ------
@@ -102,11 +123,22 @@ master and sorted by hierarchical name.
 
 The register files stay covered on M4 before detailed routing, because
 without the cover the router left 2,259 violations along their pin edges on
-this floorplan. The layout check fails on a macro that is not fixed,
-overlaps another or stands in an orientation other than R0 or MY. Hold is
-repaired with 50 ps in hand, because the extracted clock tree reaches the
-output registers earlier at the fast corner than the estimate that repair
-works on.
+this floorplan. The cover counts as a wire of minimum width. No row runs
+under or over the spine (a halo of 8.64 um, the distance from the spine to
+the core edge), because a hold buffer placed under the bottom corner of the
+west column once sent a wire down the track just outside a register file's
+pin edge, and its via's M4 landing reached 21 nm into the cover. Detailed
+routing of that global route with the rows cut leaves no violation, and no
+via between M4 and M5 in the final layout lands on a register file's pin
+edge between two pins. The layout check fails on a macro that is not fixed,
+overlaps another or stands in an orientation other than R0 or MY.
+
+Hold is repaired with a margin of 20 ps, because register-to-register paths
+lost up to 9 ps from the estimate to the extracted layout. The paths into
+the output ports get 60 ps more while global route repairs hold, set before
+it and taken off after it, because the extracted clock tree reached an
+output register 47 ps earlier than the estimate while the port delays'
+clock is ideal. Signoff reads the unchanged SDC.
 
 Results
 ~~~~~~~
@@ -121,23 +153,27 @@ gave these figures:
    * - Figure
      - Result
    * - Utilization of the core
-     - 46.8% (20,987 um^2 of cells, 5,919 um^2 of macros)
+     - 44.4% (19,582 um^2 of cells, 5,919 um^2 of macros)
    * - Cells after layout
-     - 161,195 (taps included, fill left out)
+     - 143,269 standard cells (305,383 instances with taps, fill left out)
+   * - Hold buffers
+     - 6,264 (4,006 after the clock tree, 2,258 after global route)
+   * - Worst hold slack at an output port, BC
+     - +54 ps
 
-These are the figures of the final RTL. The router reports its one
-violation as a short between a signal wire and the M4 obstruction that
-covers the group buffer's first register file, 21 nm inside the macro's west
-edge at (81.23, 20.30) um. A run of the tree before the bank state fix, with
-the register block as it is now, left the same violation at the same place.
-The run of the same floorplan on the tree before the register block's two
-time-walk changes and the bank state fix routed with no violation, met setup
-and hold at both corners, and its routed netlist was equivalent, with
-``make gate`` passing on both netlists. Its figures are those of the
-time-walk runs in Tools, section Layout.
+The same RTL with the earlier settings (50 ps of hold margin everywhere)
+took 22,797 + 2,387 = 25,184 hold buffers by a run to global route. About
+half of the saving is the margin and half a shallower clock tree in this
+run (459 ps of latency at WC against 541 ps). About 3,200 of the 6,264
+buffers sit on logic fed by ``i_tdl_snapshot``, whose paths end with
++67 ps of hold slack at WC and +176 ps at BC. The snapshot is launched by an
+ideal clock at the same latency at both corners, while the encoder's
+registers are clocked through a tree whose delay changes with the corner,
+so those paths are over-repaired. The right launch time is the delay line
+macro's own clock insertion, which the interface budget does not yet state.
 
-The final run took 19 minutes on two cores of a shared machine, of which
-the layout took 11 and the equivalence check 8.
+The final run took 16 minutes on four cores of a shared machine, from
+synthesis to the end of the equivalence check.
 
 Power
 -----

@@ -151,12 +151,12 @@ specification states are in the [interface specification](doc/interface.rst).
 | Internal trigger stamp and `o_coinc`, 8 channels, pairs at every difference up to window + 1 | as specified | as specified in every run | `make test-tdc_coinc` |
 | Time-walk correction, 64 channels, TOT at 4 MHz each, stream ready 90%, a bank switch and a reload of the free bank | every word matched, no hit lost | 18,871 words matched, 681 hits corrected, none lost | `make test-tdc_walk64` (walk64) |
 | Walked pulses against a reference channel, time difference before and after correction | none stated (each segment's mean within 1 LSB plus three standard errors of the fit error) | before: mean 381.5 LSB, RMS 506.0 LSB; after: mean -2.4 LSB, RMS 27.6 LSB; every segment within its bound | `make test-walk_measure` |
-| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -100.8 ps, total -8,961 ps, 269 failing endpoints, none in the time-walk unit | `make synth` |
-| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -50.8 ps, total -753 ps, 19 failing endpoints, 2 of them in the time-walk slope multiply (-18.9 ps) | `make synth-layout` |
-| Clock by the synthesis tool's estimate of the layout | met | met, 24 ps to spare (64 channels), 48 ps (8 channels) | `make synth`, `make synth-layout` |
-| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed with no open or wiring fault, 1 router violation, 0 in the filled layout | `make pnr` |
-| Setup slack of the layout, WC / BC | no negative slack | +63.8 ps / +407.3 ps | `make pnr` |
-| Hold slack of the layout, WC / BC | no negative slack | +58.3 ps / +10.6 ps | `make pnr` |
+| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -100.6 ps, total -2,538 ps, 133 failing endpoints (before this release's timing work -100.8 ps, -8,961 ps, 269), none in the time-walk unit | `make synth` |
+| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -37.7 ps, total -432 ps, 12 failing endpoints, all in the trigger unit (before: -50.8 ps, -753 ps, 19) | `make synth-layout` |
+| Clock by the estimate of the layout in synthesis | met | met, 1 ps to spare (64 channels), 12 ps (8 channels) | `make synth`, `make synth-layout` |
+| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout | `make pnr` |
+| Setup slack of the layout, WC / BC | no negative slack | +105.8 ps / +365.1 ps | `make pnr` |
+| Hold slack of the layout, WC / BC | no negative slack | +45.3 ps / +16.8 ps, with 6,264 hold buffers (25,184 with the earlier 50 ps margin) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.938 (0.905 of the cells) | `make power` |
@@ -174,22 +174,22 @@ specification states are in the [interface specification](doc/interface.rst).
 Each missed target names its row of the measured results, which holds the
 figure.
 
-- Timing by ideal clocks is missed in both builds (Measured results), on
-  fan-out that layout buffers and on logic depth in the arbiter's compares,
-  the trigger unit's room flag and, at 8 channels, the time-walk slope
-  multiply, which a sixth stage would fix only by changing the latency that
-  the specification states ([Implementation](doc/implementation.rst), Timing).
-- `make pnr` fails on its one router violation (Measured results), an M4
-  wire 21 nm into the M4 cover of the group buffer's first register file,
-  while the filled layout is clean and the same floorplan routed clean on
-  the tree before the register block's two time-walk changes.
-- The layout's hold slack at the fast corner is small at the outputs
-  (Measured results, `o_tdl_half_res` and the others under 20 ps), and a
-  small change of the netlist can take it below zero, because hold is
-  repaired on global route wires while the extracted clock tree reaches the
-  output registers up to 42 ps earlier and the port delays' clock is ideal.
-  The 50 ps margin that keeps them positive costs 19,733 hold buffers
-  against 4,901 at 10 ps (utilization 43.7% against 41.5%).
+- Timing by ideal clocks is still missed in both builds (Measured
+  results) after this third round on it, on the arbiter count's fan-out to
+  the FIFO heads, the trigger item into the merger's 40-bit frame
+  increment (-100.6 ps), a group buffer's window pointers, an assembler's
+  window flags and, at eight channels, the trigger unit's relative pointer
+  into its pending flags, because these families were not among the five
+  reworked ([Implementation](doc/implementation.rst), Timing).
+- The layout's hold slack at the fast corner (Measured results) relies on
+  60 ps of extra margin into the output ports during global route repair,
+  because the extracted clock tree reached an output register 47 ps
+  earlier than the estimate while the port delays' clock is ideal, and a
+  deeper tree could take more.
+- About 3,200 hold buffers sit on the snapshot paths with 67 ps or more of
+  hold slack left, because the snapshot's launch is modelled at one ideal
+  latency for both corners, and the delay-line macro's clock insertion is
+  not yet in its interface budget.
 - `make power` measures the synthesized netlist, so the power of the hold
   buffers and of the clock tree is not in its figures.
 - Half resolution misses its power target (Measured results), because its
