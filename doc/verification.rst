@@ -53,7 +53,9 @@ Unit testbenches:
    * - ``walk``
      - the time-walk unit alone at 64, 8 and 2 channels against the
        correction computed from its definition, with random words, widths,
-       stalls, resets and host accesses of the free bank
+       stalls, resets and host accesses of the free bank, and the bank
+       state alone with frame and event numbers started just before the
+       40-bit wrap
    * - ``walk_model``
      - the reference model's correction on hand-worked cases
    * - ``reg_header``
@@ -72,7 +74,9 @@ Top-level testbenches:
        flight, span mismatch, late-corrected edges beside a second edge,
        stalls, reset under traffic and idle gating
    * - ``tdc_regs``
-     - the registers and counters
+     - the registers and counters, also back-to-back transfers with no
+       idle cycle (a write then a read, chained writes, a counter clear
+       then a read)
    * - ``tdc64``
      - hit loss on 64 channels, and CONTINUOUS calibration under the
        64-channel load
