@@ -211,154 +211,204 @@ Runs
 
 All figures are of the final RTL. The requirement's figure is the total
 with the macros, and the ratios against the two targets are given in
-Tewkesbury-TDC, section Measured results.
+Tewkesbury-TDC, section Measured results. The before columns are the same
+runs of the release before the idle power work.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Stimulus
-     - Total with macros (mW)
-     - Cells (mW)
+     - Total with macros, before / now (mW)
+     - Cells, before / now (mW)
    * - full
      - Poisson pulses at 8 MHz on every channel, full resolution, LEAD
-     - 7.617
-     - 4.961
+     - 7.617 / 6.326
+     - 4.961 / 3.671
    * - half
      - the same in half resolution
-     - 7.147
-     - 4.492
+     - 7.147 / 5.860
+     - 4.492 / 3.205
    * - idle
      - every channel enabled, no hits
-     - 3.579
-     - 1.252
+     - 3.579 / 2.917
+     - 1.252 / 0.590
    * - off
      - every channel disabled
-     - 3.559
-     - 1.233
+     - 3.559 / 2.897
+     - 1.233 / 0.570
    * - tot
      - the full run's pulses in TOT mode, calibrated, MODE.walk clear
-     - 8.078
-     - 5.072
+     - 8.078 / 6.885
+     - 5.072 / 3.879
    * - walk
      - the same with MODE.walk set
-     - 8.255
-     - 5.094
+     - 8.255 / 7.069
+     - 5.094 / 3.908
 
-Against the full run, off draws 0.467 with the macros (0.248 of the cells),
-for which no target is stated, and tot and walk draw 1.061 and 1.084 (1.022
-and 1.027 of the cells). Release 1.0 measured 7.618 mW (full), 7.148 (half),
-3.137 (idle) and 3.118 (off) with the same stimulus, and the tree before the
-time-walk correction 7.151, 6.682, 3.273 and 3.253 mW.
+Idle draws 0.161 of the full run's cells and 0.461 with the macros. Half
+resolution draws 0.873 of the cells and 0.926 with the macros. The 18
+macros draw 2.327 mW idle (2.32 mW of it their leakage of 129 uW each,
+whatever their size), which alone is 0.37 of the full total. Release 1.0
+measured 7.618 mW (full), 7.148 (half), 3.137 (idle) and 3.118 (off) with
+the same stimulus.
 
-Per unit (mW, macros included where a unit holds them):
+Per unit (mW). The before columns are the same runs of the release
+before this work, which reported the encoder's odd halves with their gates
+and the named clock gates together (0.454 and 0.393 mW in the full run),
+and had no row for the code-density engine's own cells:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - full before
      - full
-     - half
+     - idle before
      - idle
+     - half
+     - off
      - tot
      - walk
    * - encoder shared part (8 channels)
      - 1.019
-     - 0.990
+     - 0.256
      - 0.005
-     - 1.020
-     - 1.020
+     - 0.005
+     - 0.229
+     - 0.003
+     - 0.254
+     - 0.254
    * - encoder even halves
      - 0.538
-     - 0.538
+     - 0.511
      - 0.005
-     - 0.538
-     - 0.538
-   * - encoder odd halves and their gates
-     - 0.454
-     - 0.016
+     - 0.005
+     - 0.510
+     - 0.003
+     - 0.509
+     - 0.509
+   * - encoder odd halves
+     - 
+     - 0.307
+     - 
      - 0.004
-     - 0.456
-     - 0.456
+     - 0.007
+     - 0.002
+     - 0.307
+     - 0.307
    * - edge assemblers
      - 0.701
-     - 0.699
+     - 0.669
      - 0.027
-     - 0.717
-     - 0.718
+     - 0.026
+     - 0.667
+     - 0.026
+     - 0.681
+     - 0.682
    * - channel FIFOs
      - 0.142
-     - 0.142
+     - 0.140
      - 0.003
-     - 0.146
-     - 0.146
-   * - clock gates (channels and RAMs)
-     - 0.393
-     - 0.393
-     - 0.005
-     - 0.396
-     - 0.397
-   * - table RAMs and group buffer RAM
-     - 1.973
-     - 1.973
-     - 1.681
-     - 2.296
-     - 2.296
-   * - time-walk banks (two macros)
-     - 0.258
-     - 0.258
-     - 0.258
-     - 0.258
-     - 0.413
-   * - calibration histogram
+     - 0.003
+     - 0.140
+     - 0.003
+     - 0.144
+     - 0.144
+   * - RAM macros (tables, group buffers, time-walk banks)
+     - 2.231
+     - 2.232
+     - 1.939
+     - 1.940
+     - 2.232
+     - 1.940
+     - 2.554
+     - 2.708
+   * - calibration histogram (three macros)
      - 0.427
-     - 0.427
+     - 0.426
      - 0.390
-     - 0.456
-     - 0.456
+     - 0.388
+     - 0.426
+     - 0.388
+     - 0.455
+     - 0.455
    * - group buffer
      - 0.433
-     - 0.432
+     - 0.296
      - 0.357
-     - 0.445
-     - 0.445
+     - 0.133
+     - 0.295
+     - 0.133
+     - 0.315
+     - 0.315
    * - arbiter
      - 0.270
-     - 0.270
+     - 0.179
      - 0.229
-     - 0.289
-     - 0.289
+     - 0.092
+     - 0.179
+     - 0.092
+     - 0.265
+     - 0.265
    * - trigger unit
      - 0.225
+     - 0.027
      - 0.225
-     - 0.225
-     - 0.195
-     - 0.195
+     - 0.027
+     - 0.027
+     - 0.027
+     - 0.027
+     - 0.027
    * - lookup
      - 0.163
+     - 0.163
+     - 0.001
+     - 0.001
      - 0.163
      - 0.001
      - 0.204
      - 0.204
    * - power controller
      - 0.176
-     - 0.176
+     - 0.120
      - 0.090
-     - 0.177
-     - 0.177
+     - 0.001
+     - 0.120
+     - 0.001
+     - 0.121
+     - 0.121
    * - register block
      - 0.060
+     - 0.063
      - 0.060
-     - 0.060
-     - 0.060
-     - 0.060
+     - 0.063
+     - 0.063
+     - 0.063
+     - 0.063
+     - 0.063
+   * - code-density engine
+     - 
+     - 0.026
+     - 
+     - 0.022
+     - 0.026
+     - 0.009
+     - 0.027
+     - 0.027
    * - time-walk unit, cells
      - 0.064
-     - 0.064
+     - 0.075
      - 0.028
-     - 0.076
-     - 0.097
+     - 0.032
+     - 0.075
+     - 0.032
+     - 0.088
+     - 0.117
    * - time-walk bank state
+     - 0.007
+     - 0.007
+     - 0.007
      - 0.007
      - 0.007
      - 0.007
@@ -368,41 +418,49 @@ Per unit (mW, macros included where a unit holds them):
      - 0.028
      - 0.028
      - 0.019
+     - 0.018
+     - 0.028
+     - 0.018
      - 0.031
-     - 0.032
+     - 0.031
    * - formatter
      - 0.043
      - 0.043
      - 0.008
+     - 0.008
+     - 0.042
+     - 0.008
      - 0.051
      - 0.050
-   * - coincidence unit
-     - 0.001
-     - 0.001
-     - 0.001
-     - 0.001
-     - 0.001
+   * - clock gate wrappers (every named gate)
+     - 
+     - 0.624
+     - 
+     - 0.013
+     - 0.487
+     - 0.013
+     - 0.629
+     - 0.630
+
+The full run fell by 1.29 mW, of which 0.76 mW is the encoder's
+configuration stages, now behind a gate of their own, and 0.20 mW the
+trigger unit's queue. Idle fell by 0.66 mW: the group buffer's index,
+windows and read stages (0.22 mW), the trigger unit (0.20 mW), the
+arbiter's oldest-stamp tree (0.14 mW) and the power controller (0.09 mW).
+These registers still load in an idle cycle, because their values follow
+the coarse count: the arbiter's count chain beside the ages and its oldest
+stamp (0.09 mW with their gates), the group buffer's input count and
+oldest stamps (56 flops) and its scan pointers, and the code-density
+engine's timeout count while it waits for codes. The histogram's idle
+0.388 mW is the leakage of its three macros.
 
 The tot run differs from the full run in more than the edge mode. Its hits
 are calibrated, each TOT hit reads two codes from the table RAMs and the
 histogram, and its window lies in a later frame, so it is compared with the
-walk run only.
-
-Half resolution saves 0.47 mW, almost all of it in the odd halves. The
-saving of half resolution lies mostly in the delay line and its sampling
-flops, outside this netlist, and the back end handles the same hits in both
-resolutions.
-
-An idle group still clocks its buffer's index, its arbiter's stamps and the
-trigger unit, which take most of the idle figure besides the macros. Most
-of the idle cell power is in the group buffers, the arbiters, the trigger
-unit and the histogram, which keep the free clock. Each of
-the kit's 18 fake RAM macros leaks 129 uW whatever its size, 2.32 mW in all,
-which alone is 0.30 of the full figure. The cells' idle power is 1.25 mW
-against 1.07 mW in release 1.0 and 1.20 mW before the time-walk correction,
-while the full figure of the cells fell from 5.22 to 4.96 mW. Release 1.0
-has no per-unit idle figures, so the rise since then was not traced unit by
-unit.
+walk run only. Half resolution saves 0.47 mW, almost all of it in the odd
+halves. The saving of half resolution lies mostly in the delay line and its
+sampling flops, outside this netlist, and the back end handles the same
+hits in both resolutions.
 
 The six runs stay outside CI, because each takes many minutes in the static
 timing tool.

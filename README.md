@@ -159,8 +159,8 @@ specification states are in the [interface specification](doc/interface.rst).
 | Hold slack of the layout, WC / BC | no negative slack | +45.3 ps / +16.8 ps, with 6,264 hold buffers (25,184 with the earlier 50 ps margin) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
-| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.938 (0.905 of the cells) | `make power` |
-| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.470 (0.252 of the cells) | `make power` |
+| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.926 (0.873 of the cells; full 6.326 mW, was 7.617) | `make power` |
+| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.461 with the macros, 0.161 of the cells (idle 2.917 mW, was 3.579) | `make power` |
 | Line coverage of the RTL | at least 90% | 96.4% (2,597 of 2,695 lines) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.7% (3,127 of 3,233 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
@@ -196,11 +196,15 @@ figure.
   saving lies mostly in the delay line and its sampling flops outside this
   netlist, so the target is out of reach for a design that gates its logic
   on activity.
-- Idle channels miss their power target (Measured results), because the
-  kit's 18 RAM macros leak 129 uW each whatever their size, 0.30 of the full
-  figure, so the ratio with the macros cannot be met, and the cells' idle
-  power has risen since release 1.0 without a per-unit trace
+- Idle channels miss their power target with the macros and meet it for
+  the cells (Measured results), because the kit's 18 RAM macros leak
+  129 uW each whatever their size, 0.37 of the full figure, so the ratio
+  with the macros cannot be met by the RTL
   ([Implementation](doc/implementation.rst), Power).
+- An idle group still clocks its arbiter's count chain and oldest stamp
+  and its buffer's input count, oldest stamps and scan pointers, because
+  their values follow the coarse count, and reworking them onto the shared
+  count would re-time logic that the span proofs cover.
 - At EXTERNAL the coincidence trigger draws 0.7 uW at its three clock
   gates' clock pins beyond its cells' 0.5 uW of leakage, because clocking
   the group's flag gate from the group clock would put one gate behind
