@@ -161,8 +161,8 @@ specification states are in the [interface specification](doc/interface.rst).
 | Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.926 (0.873 of the cells; full 6.326 mW, was 7.617) | `make power` |
 | Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.461 with the macros, 0.161 of the cells (idle 2.917 mW, was 3.579) | `make power` |
-| Line coverage of the RTL | at least 90% | 96.4% (2,597 of 2,695 lines) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.7% (3,127 of 3,233 branches) | `make coverage` |
+| Line coverage of the RTL | at least 90% | 96.5% (2,687 of 2,785 lines) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.8% (3,218 of 3,324 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction, the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 70 rows: 63 killed, 6 proved equivalent, 1 waived | `make mutants` |
