@@ -14,8 +14,8 @@ Everything runs on one 575 MHz clock, and the reference flow is ASAP7.
 
 This is release 1.0 with the first two later features, the coincidence
 trigger and time-walk correction, and rounded calibration tables. Every
-feature of the statement of work is built, and no data corruption or hang
-is known. The targets that are missed stand in the known issues at the end.
+feature of release 1.0 is built, the later features after the first two
+are not, and no data corruption or hang is known. The targets that are missed stand in the known issues at the end.
 
 | Document | Contents |
 |----------|----------|
@@ -165,8 +165,8 @@ specification states are in the [interface specification](doc/interface.rst).
 | Branch coverage of the RTL | at least 90% | 96.8% (3,218 of 3,324 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction, the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 70 rows: 63 killed, 6 proved equivalent, 1 waived | `make mutants` |
-| `make ci` on eight cores | half an hour | 35 minutes on an idle machine (51 with one other job running), all 637 checks passing | `.ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows: 60 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| `make ci` on eight cores | half an hour | not measured on an idle machine; 83 minutes on a clean clone while other jobs loaded the machine (load average 10 to 35), 633 of 634 checks passing, the one failure the d10-01 proof at its time limit, since waived | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
 
 ## Known issues
@@ -174,6 +174,10 @@ specification states are in the [interface specification](doc/interface.rst).
 Each missed target names its row of the measured results, which holds the
 figure.
 
+- The last three later features of the statement of work (clustering of
+  neighbouring channels, a multi-lane output link and triple-redundant
+  configuration) are not built yet, because they come one at a time, each
+  with its tests and sign-off.
 - Timing by ideal clocks is still missed in both builds (Measured
   results) after this third round on it, on the arbiter count's fan-out to
   the FIFO heads, the trigger item into the merger's 40-bit frame
@@ -209,9 +213,14 @@ figure.
   gates' clock pins beyond its cells' 0.5 uW of leakage, because clocking
   the group's flag gate from the group clock would put one gate behind
   another.
-- `make ci` misses its half hour (Measured results) and would pass two hours
-  on two loaded cores, because every run keeps its seed, load, length and
-  checks in both simulators and the 520 runs carry most of the cost.
+- `make ci` was not timed on an idle machine for this tree (Measured
+  results), and on two loaded cores its test and coverage steps alone took
+  102 minutes before this release, because every run keeps its seed, load,
+  length and checks in both simulators and the 520 runs carry most of the
+  cost.
+- Mutant d10-01 is waived rather than proved, because its proof's context
+  leaves the readout mode free and no longer holds with the trigger unit's
+  ages reset saturated ([Mutants](dv/mutants/README.rst)).
 - "Every accepted hit leaves exactly once" is proved at reduced sizes, and
   its span and stream properties only to 20 and 17 cycles with a queue model
   for the trigger unit in the events proofs, so frames or events held back
