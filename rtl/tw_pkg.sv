@@ -75,10 +75,13 @@ package tw_pkg;
   localparam int F_MAX = 4095;
 
   // MODE ENCODINGS
+  // EDGE_CLUSTER marks a cluster entry in the group buffer and the group
+  // stream. No record or converted hit carries it.
   typedef enum logic [1:0] {
-    EDGE_LEAD  = 2'd0,
-    EDGE_TRAIL = 2'd1,
-    EDGE_TOT   = 2'd2
+    EDGE_LEAD    = 2'd0,
+    EDGE_TRAIL   = 2'd1,
+    EDGE_TOT     = 2'd2,
+    EDGE_CLUSTER = 2'd3
   } edge_e;
 
   typedef enum logic [1:0] {
@@ -117,6 +120,41 @@ package tw_pkg;
     logic bank;  // MODE.walk_bank
   } walk_sel_t;
 
+  // CLUSTERING
+  localparam int CLUSTER_SLOTS = 4;  // accumulator slots a group
+  localparam int SLOT_W = 2;
+  localparam int CLUSTER_SIZE_W = 4;  // members of a cluster, 2 to 8
+  localparam int CLUSTER_WINDOW_W = 3;  // CLUSTER_CTRL.window, cycles
+  localparam int CLUSTER_SUM_W = 10;  // width sum in the buffer entry and the word
+  localparam int CLUSTER_SUM_SHIFT = 12;  // sum unit, 4096 output LSB (one period)
+  localparam int CLUSTER_ACC_SUM_W = WIDTH_W + 3;  // exact sum of eight widths
+
+  // Decision of one leading edge
+  typedef struct packed {
+    logic member;
+    logic [SLOT_W-1:0] slot;
+  } cluster_dec_t;
+
+  // CLUSTER_CTRL and CLUSTER_BREAK, active copy
+  typedef struct packed {
+    logic enable;
+    logic [CLUSTER_WINDOW_W-1:0] window;
+    logic [NUM_CHANNELS_MAX-1:0] breaks;  // bit c: channels c and c + 1 are no neighbours
+  } cluster_cfg_t;
+
+  // A slot written by the finder at a cluster's close
+  typedef struct packed {
+    logic [2:0] first;  // first channel within the group
+    logic [CLUSTER_SIZE_W-1:0] size;
+  } cluster_alloc_t;
+
+  // Cluster fields in the width field of a buffer entry or a group word
+  typedef struct packed {
+    logic [2:0] first;  // first channel within the group
+    logic [7:0] mask;  // bit i: member first + i arrived
+    logic [CLUSTER_SUM_W-1:0] sum;
+  } cluster_info_t;
+
   // ACTIVE CONFIGURATION
   typedef struct packed {
     logic [NUM_CHANNELS_MAX-1:0] ch_en;
@@ -144,6 +182,7 @@ package tw_pkg;
     logic [TOT_CYC_W-1:0] tot_max;
     logic [CODE_W-1:0] tdl_span;
     walk_sel_t walk;
+    logic cluster;  // CLUSTER_CTRL.enable
   } fe_cfg_t;
 
   // ENCODER OUTPUT
@@ -171,6 +210,8 @@ package tw_pkg;
     logic bypass;
     res_e res;  // resolution the codes were captured at
     walk_sel_t walk;
+    logic cluster;  // leading record that waits for its cluster decision
+    cluster_dec_t dec;  // the decision, set as the record leaves its FIFO
   } fe_rec_t;
 
   typedef struct packed {
@@ -191,12 +232,17 @@ package tw_pkg;
     edge_e edge_type;
     hit_flags_t flags;
     logic [FINE_W-1:0] fine;
-    logic [WIDTH_W-1:0] width;
+    logic [WIDTH_W-1:0] width;  // cluster_info_t for a cluster entry
     walk_sel_t walk;
+    cluster_dec_t dec;
+    logic [2:0] size_less;  // cluster entry: size - 1
   } conv_hit_t;
 
   // Group buffer entry, exactly one 64-bit RAM word. It holds the channel
-  // within its group, which leaves room for the walk selection.
+  // within its group, which leaves room for the walk selection. A cluster
+  // entry (EDGE_CLUSTER) holds the earliest member's stamp, channel and fine,
+  // the members' flags ORed, the size less one in {spare, walk} and
+  // cluster_info_t in width.
   localparam int GROUP_CHAN_W = 3;
 
   typedef struct packed {
@@ -219,8 +265,9 @@ package tw_pkg;
     hit_flags_t flags;
     logic [CYCLE_W-1:0] coarse;
     logic [FINE_W-1:0] fine;
-    logic [WIDTH_W-1:0] width;
+    logic [WIDTH_W-1:0] width;  // cluster_info_t for a cluster
     walk_sel_t walk;
+    logic [2:0] size_less;  // cluster: size - 1
   } grp_word_t;
 
   // TRIGGERED READOUT
@@ -274,6 +321,7 @@ package tw_pkg;
 
   // OUTPUT WORDS
   typedef enum logic [1:0] {
+    TAG_CLUSTER = 2'b00,
     TAG_HEADER  = 2'b01,
     TAG_HIT     = 2'b10,
     TAG_TRAILER = 2'b11
@@ -293,6 +341,19 @@ package tw_pkg;
     logic [FINE_W-1:0] fine;
     logic [23:0] width;
   } hit_word_t;
+
+  typedef struct packed {
+    tag_e tag;
+    logic [CHAN_W-1:0] first;
+    logic [2:0] size_less;
+    logic [2:0] offset;  // earliest member's channel less the first channel
+    hit_flags_t flags;
+    logic [CYCLE_W-1:0] coarse;
+    logic [FINE_W-1:0] fine;
+    logic [7:0] mask;
+    logic [4:0] zero;
+    logic [CLUSTER_SUM_W-1:0] sum;
+  } cluster_word_t;
 
   typedef struct packed {
     tag_e tag;
@@ -341,6 +402,25 @@ package tw_pkg;
     word.coarse = hit.coarse;
     word.fine = hit.fine;
     word.width = {{(24 - WIDTH_W) {1'b0}}, hit.width};
+    return word;
+  endfunction
+
+  // The group word of a cluster carries the earliest member's channel, and
+  // the first channel within the group in its cluster fields.
+  function automatic logic [WORD_W-1:0] make_cluster_word(input grp_word_t cluster);
+    cluster_word_t word;
+    cluster_info_t info;
+    info = cluster.width;
+    word.tag = TAG_CLUSTER;
+    word.first = {cluster.channel[CHAN_W-1:3], info.first};
+    word.size_less = cluster.size_less;
+    word.offset = cluster.channel[2:0] - info.first;
+    word.flags = cluster.flags;
+    word.coarse = cluster.coarse;
+    word.fine = cluster.fine;
+    word.mask = info.mask;
+    word.zero = '0;
+    word.sum = info.sum;
     return word;
   endfunction
 
@@ -408,6 +488,15 @@ package tw_pkg;
     logic [HOLDOFF_W-1:0] holdoff;
     coinc_pair_t [NUM_PAIRS-1:0] pair;
   } coinc_cfg_t;
+
+  // CLUSTER TIMING
+  // The finder works on edge cycle e while the count is e + CLUSTER_STEP_LAG:
+  // the flags of snapshot e are a cycle old by then and the late-corrected
+  // flags of snapshot e + 1 have just arrived.
+  localparam int CLUSTER_STEP_LAG = COINC_FLAG_LATENCY + 2;
+  // A flag in the group's flag registers in cycle t gets its decision on the
+  // finder's output in cycle t + CLUSTER_DEC_DELAY.
+  localparam int CLUSTER_DEC_DELAY = 10;
 
   // Leading-edge flags of one channel and cycle
   typedef struct packed {

@@ -38,6 +38,11 @@ package tw_reg_pkg;
   localparam logic [ADDR_W-1:0] ADDR_WALK_ADDR = 12'h080;
   localparam logic [ADDR_W-1:0] ADDR_WALK_DATA = 12'h084;
   localparam logic [ADDR_W-1:0] ADDR_WALK_STAT = 12'h088;
+  localparam logic [ADDR_W-1:0] ADDR_CLUSTER_CTRL = 12'h090;
+  localparam logic [ADDR_W-1:0] ADDR_CLUSTER_BREAK_LO = 12'h094;
+  localparam logic [ADDR_W-1:0] ADDR_CLUSTER_BREAK_HI = 12'h098;
+  localparam logic [ADDR_W-1:0] ADDR_CLUSTER_COUNT = 12'h09C;
+  localparam logic [ADDR_W-1:0] ADDR_CLUSTER_MISSED = 12'h0A0;
   localparam logic [ADDR_W-1:0] ADDR_STAT_LOST = 12'h100;  // 64 words, one a channel
   localparam logic [ADDR_W-1:0] ADDR_COINC_PAIR = 12'h200;  // 32 words, one a pair
 
@@ -74,6 +79,9 @@ package tw_reg_pkg;
 
   localparam int WALK_STAT_BUSY_LSB = 0;  // one bit a bank
   localparam int WALK_STAT_CLEARING_BIT = 2;
+
+  localparam int CLUSTER_ENABLE_BIT = 0;
+  localparam int CLUSTER_WINDOW_LSB = 4;  // 3 bits
 
   localparam int PAIR_A_LSB = 0;  // 6 bits
   localparam int PAIR_B_LSB = 8;  // 6 bits

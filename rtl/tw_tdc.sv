@@ -136,7 +136,8 @@ module tw_tdc #(
           bypass: (cfg.cal_mode == CAL_BYPASS),
           tot_max: cfg.tot_max,
           tdl_span: cfg.tdl_span,
-          walk: cfg.walk
+          walk: cfg.walk,
+          cluster: 1'b0
       };
 
   // COINCIDENCE TRIGGER
