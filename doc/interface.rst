@@ -310,7 +310,8 @@ Output stream
 Words
 ~~~~~
 
-Every word is 64 bits with a type tag in bits 63:62. Tag 00 is never sent.
+Every word is 64 bits with a type tag in bits 63:62. Tag 00 marks a cluster
+word (section Clustering).
 
 .. list-table:: Hit word (tag 10)
    :header-rows: 1
@@ -551,7 +552,8 @@ one trailer, when:
 - its frame or event was closed before it reached the merger.
 
 Every hit found by the front end is sent exactly once in its frame, or once
-in every matching event, or is counted lost. A lost hit is counted in the
+in every matching event, or is counted lost. With clustering, a member of a
+cluster word is sent in that word (section Clustering). A lost hit is counted in the
 first trailer formed after the loss reaches the output stage, normally a
 few cycles after the loss. In triggered mode, a hit that no window matches
 is discarded and not counted.
@@ -906,6 +908,209 @@ The unit's registers load only for valid words, and its correction
 registers only for hits it corrects. A bank's RAM is clocked only in the
 cycles of a hit's read, a host access to it or the clearing pass. With
 MODE.walk off in every hit, only the pass-through registers load.
+
+Clustering
+----------
+
+A particle or a gamma often fires several neighbouring channels within a
+few nanoseconds, for example through light shared between the SiPMs of one
+crystal or charge shared between strips. With clustering on, the block
+replaces the hits of such a set of channels by one cluster word that gives
+where the cluster lies, its earliest time and, in TOT mode, its summed
+width. Hits that belong to no cluster leave as hit words, as before.
+Clusters are formed within a group of eight channels and never cross a
+group boundary.
+
+Which edges take part
+~~~~~~~~~~~~~~~~~~~~~
+
+The edges are the leading edges of section Coincidence trigger: every
+rising edge that the edge rules report as new, in every edge mode, with
+ENC_ERR edges and edges whose hit is later lost included. An edge takes
+part when CLUSTER_CTRL.enable was set in its cycle s, the cycle before a
+late correction moves it (s = e, or s = e + 1 for a late-corrected edge),
+as for every other setting. Its hit is then a member candidate: in LEAD
+and LEAD_TRAIL modes its LEAD hit, in TOT mode the TOT hit of its pulse.
+TRAIL hits never take part.
+
+Channels c and c + 1 of one group are neighbours unless bit c of
+CLUSTER_BREAK is set. The bits of the last channel of each group (7, 15,
+and so on) are unused, because channels of different groups are never
+neighbours. W is CLUSTER_CTRL.window (0 to 7 cycles).
+
+Forming clusters
+~~~~~~~~~~~~~~~~
+
+The block takes the edges cycle by cycle in their own cycle e, after the
+late correction. A channel is a member while it belongs to an open
+cluster. In cycle e:
+
+- The first edge of a channel in cycle e is free when the channel is not a
+  member. Of two edges of one channel in one cycle, which happens only
+  outside the limits of section Edges, the one from the earlier snapshot is
+  the first.
+- Every other edge of the cycle belongs to no cluster. This is a second
+  edge on a member channel, or the second edge of a channel in the cycle.
+- The free edges and the open clusters are then joined along neighbours:
+  a free edge joins a free edge of a neighbour channel and an open cluster
+  that has a member on a neighbour channel. Each set joined this way is one
+  open cluster from then on. Open clusters that a free edge joins together
+  merge and keep the earliest e0 among them. A set of free edges only is a
+  new cluster with e0 = e.
+- Every open cluster with e >= e0 + W then closes.
+
+So a cluster holds the edges of cycles e0 to e0 + W, at most one per
+channel, and its members are always a run of neighbouring channels: the
+first channel and the size (2 to 8) describe which channels belong to it.
+For example, with W = 2 and no break bit set, edges on channels 3 and 4 in
+cycle 100 and on channel 5 in cycle 102 make one cluster of size 3. An edge
+on channel 6 in cycle 103 opens a new cluster, because the first one closed
+after cycle 102, and a second edge on channel 4 in cycle 101 belongs to no
+cluster. Edges on channels 2 and 4 in cycle 100 open two clusters, and an
+edge on channel 3 in cycle 101 merges them into one of size 3 with
+e0 = 100.
+
+At a frame boundary B at which any setting becomes active (an APPLY, even
+with unchanged values, or a write of any B register), every cluster still
+open after cycle B - 1 closes there. Edges of cycles before B and edges of
+cycles from B on therefore never share a cluster. W and CLUSTER_BREAK are
+those in force in cycle e, and since they change only at such a boundary,
+every cluster is formed under one value of them.
+
+Slots and decisions
+~~~~~~~~~~~~~~~~~~~
+
+A closed cluster of one edge is no cluster, and its hit leaves as a hit
+word. A closed cluster of two or more edges needs one of the four slots of
+its group. It is formed when a slot is free and counted in CLUSTER_COUNT;
+otherwise it is missed, counted in CLUSTER_MISSED, and its member
+candidates leave as hit words. Clusters of one group that close in one
+cycle take the free slots in order of their first channel.
+
+A slot is held from its cluster's close until the cluster's word has been
+written into the group buffer, or until every member has been lost. The
+exact cycle in which it becomes free depends on the arbitration of the
+group's channel FIFOs, so these two rules are what is specified:
+
+- A slot is held for every cluster of its group that closes in the ten
+  cycles after its own close, and in TOT mode also until the last member's
+  pulse has ended (its falling edge or its overflow).
+- A slot is free again at most 64 cycles after its cluster's close, or in
+  TOT mode after the end of its last member's pulse if that is later,
+  while no channel FIFO of the group holds more than one hit and the group
+  buffer is not full.
+
+Between the two, a cluster may find its slots held or free, and the counts
+in CLUSTER_COUNT and CLUSTER_MISSED say which happened.
+
+The hit of a member waits in its channel FIFO until the decision of its
+edge is known, in TOT mode from the end of its pulse on. The decision of an
+edge whose snapshot cycle is s reaches its channel in cycle
+s + D_CLUSTER, with D_CLUSTER = 20, whatever the cluster and the window,
+so a member hit leaves its FIFO no earlier than cycle s + D_CLUSTER + 1.
+The frame close and the loss limits are therefore measured with clustering
+off. With clustering on in LEAD and LEAD_TRAIL modes, the trailer of a
+frame leaves within 64 + D_CLUSTER cycles of its end when the stream is
+ready and nothing is backlogged.
+
+Cluster word
+~~~~~~~~~~~~
+
+A formed cluster leaves as one cluster word with tag 00 in place of the hit
+words of its members.
+
+.. list-table:: Cluster word (tag 00)
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 63:62
+     - 00
+   * - 61:56
+     - first channel of the cluster
+   * - 55:53
+     - size - 1 (1 to 7 for 2 to 8 members)
+   * - 52:50
+     - offset of the earliest member from the first channel
+   * - 49
+     - RAW, set when any arrived member is RAW
+   * - 48
+     - ENC_ERR, set when any arrived member has ENC_ERR
+   * - 47
+     - TOT_OVF, set when any arrived member has TOT_OVF
+   * - 46:35
+     - coarse of the earliest member, as for a hit word
+   * - 34:23
+     - fine of the earliest member, as for a hit word
+   * - 22:15
+     - mask of the members that arrived: bit i for channel first + i
+   * - 14:10
+     - 0
+   * - 9:0
+     - width sum: the sum of the width fields of the arrived members
+       divided by 4,096 and rounded down (units of one clock period),
+       saturating at 1,023; 0 outside TOT mode
+
+A member arrives when its hit reaches the group buffer's input, that is
+when it is not lost on the way (section Lost hits). Bits of the mask at or
+above the size are 0, and a member missing from the mask was lost and
+counted. The earliest member is the arrived member with the earliest
+calibrated time (cycle e, then fine), the lowest channel winning a tie.
+When any arrived member is RAW, it is instead the arrived member with the
+earliest cycle e, the lowest channel winning a tie, because raw codes do
+not order times within a cycle. Coarse and fine are then that member's, as
+its hit word would carry them, so the fine field of a RAW member is its raw
+code.
+
+A cluster word belongs to the frame or event of its earliest member's
+cycle e: a frame holds the cluster words whose earliest member lies in
+the frame, and an event those whose earliest member lies in its window, so
+a cluster word can hold members outside the window. A cluster word lying in
+several windows is sent once in each of their events, identical in each.
+Cluster words count in the trailer's word count and CRC like hit words.
+They pass the time-walk unit unchanged, so a cluster's time is never
+walk-corrected, and WALK and BEFORE have no place in the word.
+
+Losses in clusters
+~~~~~~~~~~~~~~~~~~
+
+A member whose hit is lost before it arrives (a full channel FIFO, a third
+edge, the age limit, the full-buffer rule) is counted lost against its
+channel as any hit is, and the cluster word goes out without it. A cluster
+whose members were all lost leaves no word, and it still counts in
+CLUSTER_COUNT. A cluster word that reaches the merger after its frame or
+event was closed is counted lost once for every member in its mask,
+against that member's channel, in STAT_LOST and in the next trailer.
+
+Every hit found by the front end is therefore sent exactly once in its
+frame, or once in every matching event, either as a hit word or as a bit
+in the mask of exactly one cluster word, or it is counted lost.
+
+Setting changes and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CLUSTER_CTRL, CLUSTER_BREAK_LO and CLUSTER_BREAK_HI are B registers. When
+clustering is switched off, the clusters of edges from before the switch
+still close and leave as described, because each edge is judged by its own
+cycle. Reset frees every slot and clears every open cluster, so no edge
+from before a reset is clustered after it.
+
+CLUSTER_COUNT counts formed clusters and CLUSTER_MISSED missed ones, each
+32-bit and saturating. A cluster whose last edge is in cycle e closes at
+the latest after cycle e + 7 and is counted by a read whose first access
+cycle is e + 32 or later.
+
+Power of clustering
+~~~~~~~~~~~~~~~~~~~
+
+The leading-edge flag registers of a group (section Power of the
+coincidence trigger) also load while the edge's own cycle s has clustering
+on. A group's gate stays open while it holds an open cluster, a decision on
+its way or a held slot. The finder and the slots of a group load only while
+a flag arrives, a cluster is open, a decision is on its way, a member or a
+loss arrives or a slot is written, so with clustering off and nothing left
+to drain none of their registers loads.
 
 Calibration
 -----------
@@ -1346,6 +1551,26 @@ changes nothing.
      - WALK_STAT
      - RO
      - 0 bank 0 busy, 1 bank 1 busy, 2 clearing pass running
+   * - 0x090
+     - CLUSTER_CTRL
+     - RW, B
+     - 0 enable, 6:4 window in cycles
+   * - 0x094
+     - CLUSTER_BREAK_LO
+     - RW, B
+     - bit c set: channels c and c + 1 are no neighbours, channels 31:0
+   * - 0x098
+     - CLUSTER_BREAK_HI
+     - RW, B
+     - as CLUSTER_BREAK_LO, channels 63:32
+   * - 0x09C
+     - CLUSTER_COUNT
+     - RO, C
+     - clusters formed
+   * - 0x0A0
+     - CLUSTER_MISSED
+     - RO, C
+     - clusters not formed for want of a slot
    * - 0x100 + 4 c
      - STAT_LOST[c]
      - RO, C
@@ -1361,6 +1586,8 @@ write clears (the write does not raise PSLVERR). Reset values are 0 unless
 given. Read-write registers read back the written value, not the active
 one. The reserved value 3 of MODE.edges, CAL_CTRL.mode and COINC_CTRL.source
 is stored as 0. CH_EN bits of channels the build does not have read as 0.
+CLUSTER_BREAK bits read back as written, also for channels the build does
+not have.
 The channel fields of COINC_PAIR read back as written, also for channels the
 build does not have, and all 32 pairs exist in every build. TRIG_COUNT
 counts the triggers taken in either readout mode, which with COINC_CTRL at
@@ -1493,6 +1720,22 @@ Where requests meet
    * - WALK_DATA access or WALK_CTRL write during the clearing pass,
        also in the first cycle after reset
      - PSLVERR at once, nothing changes
+   * - Cluster closing while every slot of its group is held
+     - the cluster is missed and counted in CLUSTER_MISSED, its member
+       candidates leave as hit words
+   * - Several clusters of one group closing in one cycle, fewer slots free
+     - the clusters with the lower first channels take the free slots
+   * - Setting change at a boundary B with a cluster open
+     - the cluster closes after cycle B - 1; edges from B on start new
+       clusters
+   * - A member's hit lost before it arrives
+     - counted lost against its channel, missing from the cluster word's
+       mask; a cluster with no member left sends no word
+   * - Cluster word reaching the merger after its frame or event closed
+     - counted lost once for each member in its mask, against that
+       member's channel
+   * - Clustering switched off with clusters open
+     - the open clusters still close and leave by the rules of their edges
 
 Limits
 ------
@@ -1545,3 +1788,8 @@ Limits
      - 0 to 4,095 output LSBs, so a hit moves back by at most one cycle
    * - stream latency added by the time-walk unit
      - 6 cycles
+   * - clustering
+     - 4 slots a group, window 0 to 7 cycles, 2 to 8 members within a
+       group, width sum saturating at 1,023 periods
+   * - decision of a clustering edge at its channel
+     - D_CLUSTER = 20 cycles after its snapshot cycle s
