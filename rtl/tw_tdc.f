@@ -19,6 +19,7 @@ rtl/tw_group.sv
 rtl/tw_table_store.sv
 rtl/tw_cd_engine.sv
 rtl/tw_coinc.sv
+rtl/tw_cluster_finder.sv
 rtl/tw_trigger.sv
 rtl/tw_frame_merger.sv
 rtl/tw_loss_sum.sv
