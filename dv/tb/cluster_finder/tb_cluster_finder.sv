@@ -8,7 +8,18 @@ module tb_cluster_finder #(
   localparam int DELAY = CLUSTER_DEC_DELAY;
   localparam int TRACE = 14;
   localparam int IDLE_LIMIT = 16;  // quiet cycles after which o_busy must have fallen
-  localparam int REPORT_LIMIT = 8;
+  localparam int REPORT_LIMIT = 4;  // printed mismatches of each kind
+
+  typedef enum int {
+    CHECK_ALLOC,
+    CHECK_COUNT,
+    CHECK_DEC_VALID,
+    CHECK_DEC,
+    CHECK_BUSY,
+    CHECK_IDLE,
+    CHECK_MODEL,
+    CHECK_KINDS
+  } check_e;
 
   typedef enum int {
     CLOSE_LONE,
@@ -27,7 +38,6 @@ module tb_cluster_finder #(
   int hold_max = 40;
   int resets = 0;
   int test_mode = 0;
-  int slot_lag = 0;  // the slot state shows an allocation one cycle later
   int min_formed = 1;
   int min_missed = 0;
 
@@ -70,15 +80,12 @@ module tb_cluster_finder #(
   );
 
   // SLOT ACCUMULATOR
-  // An allocation holds its slot for a random time. By default the slot state
-  // drops in the cycle that shows the allocation, as an accumulator does that
-  // loads it at the same edge as the finder's output. With slot_lag it drops
-  // one cycle later, as behind a registered copy of o_alloc_valid.
+  // An allocation holds its slot from the next cycle on, for a random time.
   logic [SLOTS-1:0] held_r = '0;
   int hold_left[SLOTS];
   int hold_for_slot[SLOTS];  // fixed holds of directed tests, 0 for random
 
-  assign slot_free = (slot_lag != 0) ? ~held_r : ~(held_r | alloc_valid);
+  assign slot_free = ~held_r;
 
   // Directed tests hold a slot three cycles unless they set their own holds.
   function automatic void default_holds();
@@ -123,6 +130,7 @@ module tb_cluster_finder #(
     close_e kind;
     int slot;
     bit by_cut;
+    int window;
   } close_t;
 
   typedef struct {
@@ -145,14 +153,12 @@ module tb_cluster_finder #(
   longint cluster_e0[int];
   int next_cluster = 0;
 
+  close_t slot_q[$];  // clusters of two or more closed in the last step
+  int slot_members_q[$];  // their member edges, cluster after cluster
   logic [SLOTS-1:0] exp_alloc_valid = '0;  // outputs due in the cycle being checked
   cluster_alloc_t [SLOTS-1:0] exp_alloc;
   int exp_formed = 0;
   int exp_missed = 0;
-  logic [SLOTS-1:0] next_alloc_valid;
-  cluster_alloc_t [SLOTS-1:0] next_alloc;
-  int next_formed;
-  int next_missed;
 
   close_t close_log[$];
   bit keep_log = 1'b0;
@@ -168,7 +174,10 @@ module tb_cluster_finder #(
 
   // RESULTS
   int errors = 0;
-  int reports = 0;
+  int mismatches[CHECK_KINDS];
+  int count_one_late = 0;  // count mismatches that equal the previous cycle's counts
+  int exp_formed_prev = 0;
+  int exp_missed_prev = 0;
   int flags_seen = 0;
   int flags_cut = 0;  // pending when a reset came
   int decisions_checked = 0;
@@ -229,27 +238,58 @@ module tb_cluster_finder #(
       member_flag[c] = -1;
     end
     cluster_e0.delete();
-    next_alloc_valid = '0;
-    next_formed = 0;
-    next_missed = 0;
+    slot_q.delete();
+    slot_members_q.delete();
+  endfunction
+
+  // SLOT ASSIGNMENT
+  // The clusters closed in one step take their slots in the next cycle, from
+  // the slot state of that cycle, which is when the allocation is shown.
+  function automatic void model_assign(logic [SLOTS-1:0] free_slots);
+    exp_formed_prev = exp_formed;
+    exp_missed_prev = exp_missed;
+    exp_alloc_valid = '0;
+    exp_alloc = '0;
+    exp_formed = 0;
+    exp_missed = 0;
+    while (slot_q.size() != 0) begin
+      close_t entry = slot_q.pop_front();
+      int slot = -1;
+      for (int k = SLOTS - 1; k >= 0; k--) if (free_slots[k]) slot = k;
+      if (slot >= 0) begin
+        free_slots[slot] = 1'b0;
+        entry.kind = CLOSE_FORMED;
+        entry.slot = slot;
+        exp_alloc_valid[slot] = 1'b1;
+        exp_alloc[slot].first = 3'(entry.first % GROUP_CHANNELS);
+        exp_alloc[slot].size = CLUSTER_SIZE_W'(entry.size);
+        exp_formed++;
+        formed_total++;
+        size_seen[entry.size]++;
+        window_formed[entry.window]++;
+      end else begin
+        entry.kind = CLOSE_MISSED;
+        exp_missed++;
+        missed_total++;
+      end
+      for (int i = 0; i < entry.size; i++) begin
+        decide(slot_members_q.pop_front(), slot >= 0, (slot < 0) ? 0 : slot);
+      end
+      close_log.push_back(entry);
+    end
   endfunction
 
   // MODEL STEP
   // One edge cycle: the now flags of the previous cycle and the late flags of
   // this one, judged, joined along neighbours, then closed by age or cut.
   function automatic void model_step(longint t, lead_flags_t [CHANNELS-1:0] in_flags, logic in_cut,
-                                     int w, logic [CHANNELS-1:0] brk, logic [SLOTS-1:0] free_in);
+                                     int w, logic [CHANNELS-1:0] brk);
     int first_edge[CHANNELS];
     bit free_edge[CHANNELS];
     int label[CHANNELS];
     bit done[CHANNELS];
-    logic [SLOTS-1:0] free_slots = free_in;
     int closing = 0;
 
-    next_alloc_valid = '0;
-    next_alloc = '0;
-    next_formed = 0;
-    next_missed = 0;
 
     // Edges of the cycle
     for (int c = 0; c < CHANNELS; c++) begin
@@ -332,7 +372,6 @@ module tb_cluster_finder #(
     for (int c = 0; c < CHANNELS; c++) begin
       int id = owner[c];
       int size = 0;
-      int slot = -1;
       close_t entry;
       if (id < 0 || done[c]) continue;
       for (int d = 0; d < CHANNELS; d++) if (owner[d] == id) done[d] = 1'b1;
@@ -343,38 +382,25 @@ module tb_cluster_finder #(
       entry.size   = size;
       entry.slot   = -1;
       entry.by_cut = in_cut && (t < cluster_e0[id] + w);
-      if (size == 1) begin
-        entry.kind = CLOSE_LONE;
-        lone_total++;
-      end else begin
-        for (int k = SLOTS - 1; k >= 0; k--) if (free_slots[k]) slot = k;
-        if (slot >= 0) begin
-          free_slots[slot] = 1'b0;
-          entry.kind = CLOSE_FORMED;
-          entry.slot = slot;
-          next_alloc_valid[slot] = 1'b1;
-          next_alloc[slot].first = 3'(c % GROUP_CHANNELS);
-          next_alloc[slot].size = CLUSTER_SIZE_W'(size);
-          next_formed++;
-          formed_total++;
-          size_seen[size]++;
-          window_formed[w]++;
-        end else begin
-          entry.kind = CLOSE_MISSED;
-          next_missed++;
-          missed_total++;
-        end
-        closing++;
-      end
+      entry.window = w;
+      entry.kind   = CLOSE_LONE;
       if (entry.by_cut) cut_closes++;
+      if (size == 1) begin
+        lone_total++;
+        decide(member_flag[c], 1'b0, 0);
+        close_log.push_back(entry);
+      end else begin
+        closing++;
+        slot_q.push_back(entry);
+        for (int d = 0; d < CHANNELS; d++)
+        if (owner[d] == id) slot_members_q.push_back(member_flag[d]);
+      end
       for (int d = 0; d < CHANNELS; d++) begin
         if (owner[d] != id) continue;
-        decide(member_flag[d], entry.kind == CLOSE_FORMED, (slot < 0) ? 0 : slot);
         owner[d] = -1;
         member_flag[d] = -1;
       end
       cluster_e0.delete(id);
-      close_log.push_back(entry);
     end
     if (closing > max_close) max_close = closing;
 
@@ -385,11 +411,12 @@ module tb_cluster_finder #(
   endfunction
 
   // CHECKS
-  task automatic report(string text);
+  task automatic report(check_e kind, string text);
     errors++;
-    if (reports < REPORT_LIMIT) begin
-      reports++;
+    mismatches[kind]++;
+    if (mismatches[kind] <= REPORT_LIMIT) begin
       $error("cycle %0d: %s", cycle, text);
+      if (mismatches[kind] > 1) return;
       for (int i = TRACE - 1; i >= 0; i--) begin
         trace_t tr;
         if (cycle - i < 0) continue;
@@ -415,7 +442,7 @@ module tb_cluster_finder #(
     bit idle;
     for (int k = 0; k < SLOTS; k++) begin
       if (alloc_valid[k] !== exp_alloc_valid[k]) begin
-        report($sformatf(
+        report(CHECK_ALLOC, $sformatf(
                "o_alloc_valid[%0d] %b, expected %b (first %0d size %0d)",
                k,
                alloc_valid[k],
@@ -424,7 +451,7 @@ module tb_cluster_finder #(
                exp_alloc[k].size
                ));
       end else if (exp_alloc_valid[k] && alloc[k] !== exp_alloc[k]) begin
-        report($sformatf(
+        report(CHECK_ALLOC, $sformatf(
                "o_alloc[%0d] first %0d size %0d, expected first %0d size %0d",
                k,
                alloc[k].first,
@@ -435,8 +462,9 @@ module tb_cluster_finder #(
       end
     end
     if (formed !== 3'(exp_formed) || missed !== 3'(exp_missed)) begin
+      if (formed === 3'(exp_formed_prev) && missed === 3'(exp_missed_prev)) count_one_late++;
       report(
-          $sformatf(
+          CHECK_COUNT, $sformatf(
           "o_formed %0d o_missed %0d, expected %0d and %0d", formed, missed, exp_formed, exp_missed
           ));
     end
@@ -452,14 +480,14 @@ module tb_cluster_finder #(
         errors++;
       end
       if (id >= 0 && !flag_rec[id].known) begin
-        report($sformatf(
+        report(CHECK_MODEL, $sformatf(
                "model: flag of cycle %0d channel %0d undecided at its decision cycle",
                flag_rec[id].flag_cycle,
                c
                ));
       end
       if (dec_valid[c] !== (id >= 0)) begin
-        report($sformatf(
+        report(CHECK_DEC_VALID, $sformatf(
                "o_dec_valid[%0d] %b, expected %b%s",
                c,
                dec_valid[c],
@@ -475,7 +503,7 @@ module tb_cluster_finder #(
         if (flag_rec[id].member) member_decisions++;
         if (dec[c].member !== flag_rec[id].member ||
             (flag_rec[id].member && dec[c].slot !== SLOT_W'(flag_rec[id].slot))) begin
-          report($sformatf(
+          report(CHECK_DEC, $sformatf(
                  "o_dec[%0d] member %b slot %0d, expected member %b slot %0d (%s flag of cycle %0d)",
                  c,
                  dec[c].member,
@@ -492,7 +520,8 @@ module tb_cluster_finder #(
 
     if (model_busy(cycle)) begin
       busy_cycles_required++;
-      if (busy !== 1'b1) report("o_busy low with a cluster open or a decision on its way");
+      if (busy !== 1'b1)
+        report(CHECK_BUSY, "o_busy low with a cluster open or a decision on its way");
     end
 
     // A busy flag that never falls would keep the group clock running.
@@ -501,7 +530,8 @@ module tb_cluster_finder #(
     if (idle && busy === 1'b1) idle_busy_run++;
     else idle_busy_run = 0;
     if (idle_busy_run == IDLE_LIMIT) begin
-      report($sformatf("o_busy high for %0d cycles with nothing open or pending", IDLE_LIMIT));
+      report(CHECK_IDLE, $sformatf(
+             "o_busy high for %0d cycles with nothing open or pending", IDLE_LIMIT));
     end
   endtask
 
@@ -532,6 +562,7 @@ module tb_cluster_finder #(
 
     // Outputs of this cycle. The first cycle of a reset still shows the
     // registers from before it, so it is not checked.
+    model_assign(slot_free);
     if (rst_n === 1'b0 && !checking) checking = 1'b1;
     else if (checking && !(rst_n === 1'b0 && rst_prev === 1'b1)) check_outputs();
 
@@ -539,12 +570,8 @@ module tb_cluster_finder #(
     if (rst_n !== 1'b1) begin
       model_clear();
     end else begin
-      model_step(cycle, in_flags, cut, int'(window), breaks, slot_free & ~exp_alloc_valid);
+      model_step(cycle, in_flags, cut, int'(window), breaks);
     end
-    exp_alloc_valid = next_alloc_valid;
-    exp_alloc = next_alloc;
-    exp_formed = next_formed;
-    exp_missed = next_missed;
 
     rst_prev = rst_n;
     cut_prev = cut;
@@ -1084,7 +1111,6 @@ module tb_cluster_finder #(
     void'($value$plusargs("HOLD_MAX=%d", hold_max));
     void'($value$plusargs("RESETS=%d", resets));
     void'($value$plusargs("TEST_MODE=%d", test_mode));
-    void'($value$plusargs("SLOT_LAG=%d", slot_lag));
     void'($value$plusargs("MIN_FORMED=%d", min_formed));
     void'($value$plusargs("MIN_MISSED=%d", min_missed));
     default_holds();
@@ -1135,7 +1161,16 @@ module tb_cluster_finder #(
              window_formed);
     $display("flags cut by reset %0d, cycles that required o_busy %0d", flags_cut,
              busy_cycles_required);
-    if (errors != 0) $fatal(1, "%0d errors", errors);
+    if (errors != 0) begin
+      for (int kind = 0; kind < CHECK_KINDS; kind++) begin
+        check_e check = check_e'(kind);
+        if (mismatches[kind] != 0) $display("%s mismatches %0d", check.name(), mismatches[kind]);
+      end
+      if (mismatches[CHECK_COUNT] != 0) begin
+        $display("%0d count mismatches show the counts of the cycle before", count_one_late);
+      end
+      $fatal(1, "%0d errors", errors);
+    end
     if (formed_total < min_formed || missed_total < min_missed || decisions_checked == 0 ||
         decisions_checked + flags_cut != flags_seen) begin
       $fatal(1,
