@@ -1163,7 +1163,8 @@ module tb_cluster_finder #(
              busy_cycles_required);
     if (errors != 0) begin
       for (int kind = 0; kind < CHECK_KINDS; kind++) begin
-        check_e check = check_e'(kind);
+        check_e check;
+        check = check_e'(kind);
         if (mismatches[kind] != 0) $display("%s mismatches %0d", check.name(), mismatches[kind]);
       end
       if (mismatches[CHECK_COUNT] != 0) begin
