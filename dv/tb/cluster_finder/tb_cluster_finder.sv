@@ -732,7 +732,7 @@ module tb_cluster_finder #(
     expect_dec(a + 1, 4, 1'b0);
   endtask
 
-  // Spec examples at W = 2 and a merge that keeps the earlier e0.
+  // Two open clusters merged by an edge between them, keeping the earlier e0.
   task automatic test_merge();
     longint a;
     need_channels(8);
