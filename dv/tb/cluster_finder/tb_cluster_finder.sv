@@ -175,7 +175,7 @@ module tb_cluster_finder #(
   // RESULTS
   int errors = 0;
   int mismatches[CHECK_KINDS];
-  int count_one_late = 0;  // count mismatches that equal the previous cycle's counts
+  int count_one_early = 0;  // count mismatches that equal this cycle's allocations
   int exp_formed_prev = 0;
   int exp_missed_prev = 0;
   int flags_seen = 0;
@@ -461,11 +461,13 @@ module tb_cluster_finder #(
                ));
       end
     end
-    if (formed !== 3'(exp_formed) || missed !== 3'(exp_missed)) begin
-      if (formed === 3'(exp_formed_prev) && missed === 3'(exp_missed_prev)) count_one_late++;
+    // The counts come from a register, a cycle after their allocations.
+    if (formed !== 3'(exp_formed_prev) || missed !== 3'(exp_missed_prev)) begin
+      if (formed === 3'(exp_formed) && missed === 3'(exp_missed)) count_one_early++;
       report(
           CHECK_COUNT, $sformatf(
-          "o_formed %0d o_missed %0d, expected %0d and %0d", formed, missed, exp_formed, exp_missed
+          "o_formed %0d o_missed %0d, expected %0d and %0d", formed, missed, exp_formed_prev,
+          exp_missed_prev
           ));
     end
 
@@ -563,6 +565,11 @@ module tb_cluster_finder #(
     // Outputs of this cycle. The first cycle of a reset still shows the
     // registers from before it, so it is not checked.
     model_assign(slot_free);
+    if (rst_n !== 1'b1) begin
+      // An allocation shown in a reset cycle is never taken, so it is not counted.
+      exp_formed = 0;
+      exp_missed = 0;
+    end
     if (rst_n === 1'b0 && !checking) checking = 1'b1;
     else if (checking && !(rst_n === 1'b0 && rst_prev === 1'b1)) check_outputs();
 
@@ -1168,7 +1175,7 @@ module tb_cluster_finder #(
         if (mismatches[kind] != 0) $display("%s mismatches %0d", check.name(), mismatches[kind]);
       end
       if (mismatches[CHECK_COUNT] != 0) begin
-        $display("%0d count mismatches show the counts of the cycle before", count_one_late);
+        $display("%0d count mismatches show the counts of this cycle's allocations", count_one_early);
       end
       $fatal(1, "%0d errors", errors);
     end
