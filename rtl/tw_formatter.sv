@@ -24,13 +24,17 @@ module tw_formatter #(
   tag_e in_tag;
   logic in_header;
   logic in_hit;
+  logic in_cluster;
   logic in_trailer;
+  logic in_body;  // hit or cluster word, counted and in the CRC
 
   assign accept = i_word_valid && o_word_ready;
   assign in_tag = tag_e'(i_word[WORD_W-1-:2]);
   assign in_header = (in_tag == TAG_HEADER);
   assign in_hit = (in_tag == TAG_HIT);
+  assign in_cluster = (in_tag == TAG_CLUSTER);
   assign in_trailer = (in_tag == TAG_TRAILER);
+  assign in_body = in_hit || in_cluster;
 
   // CRC AND HIT COUNT
   logic [31:0] crc_r;  // running value, before the final inversion
@@ -85,13 +89,13 @@ module tw_formatter #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) crc_r <= CRC_INIT;
-    else if (accept && (in_header || in_hit)) crc_r <= crc_nxt;
+    else if (accept && (in_header || in_body)) crc_r <= crc_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hit_count_r <= '0;
     else if (accept && in_header) hit_count_r <= '0;
-    else if (accept && in_hit) hit_count_r <= hit_count_r + 1'b1;
+    else if (accept && in_body) hit_count_r <= hit_count_r + 1'b1;
   end
 
   // LOST COUNT
@@ -214,9 +218,30 @@ module tw_formatter #(
       i_word
   ));
 
-  input_tag_known :
+  // Every tag is a word type, so the check is on the order of the types.
+  logic in_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) in_frame_r <= 1'b0;
+    else if (accept && in_header) in_frame_r <= 1'b1;
+    else if (accept && in_trailer) in_frame_r <= 1'b0;
+  end
+
+  input_header_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && in_header |-> !in_frame_r);
+
+  input_body_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_word_valid |-> in_header || in_hit || in_trailer);
+      accept && (in_body || in_trailer) |-> in_frame_r);
+
+  // verilator lint_off UNUSEDSIGNAL
+  cluster_word_t in_cluster_word;  // only the zero field is checked
+  // verilator lint_on UNUSEDSIGNAL
+  assign in_cluster_word = i_word;
+
+  input_cluster_zero_field :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && in_cluster |-> in_cluster_word.zero == '0);
 
   crc_restarts_at_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -225,7 +250,7 @@ module tw_formatter #(
   ) && hit_count_r == '0);
 
   hit_count_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && in_hit |-> hit_count_r != '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && in_body |-> hit_count_r != '1);
 
   skid_only_when_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> main_valid_r);

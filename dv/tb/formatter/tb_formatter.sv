@@ -21,6 +21,7 @@ module tb_formatter;
   int valid_pct = 80;
   int ready_pct = 70;
   int full_rate = 0;  // input never held back while tready stays high
+  int cluster_pct = 0;  // share of cluster words among the body words
   longint max_cycles = 4000000;
 
   // DUT PORTS
@@ -90,6 +91,29 @@ module tb_formatter;
     return {
       2'b10, 6'($urandom), edge_type, 3'($urandom), 3'b000, 12'($urandom), 12'($urandom), width
     };
+  endfunction
+
+  // A cluster of 2 to 8 neighbours within one group of eight, with its
+  // earliest member among the arrived ones
+  function automatic logic [63:0] cluster_word();
+    logic [5:0] first;
+    logic [2:0] size_less;
+    logic [2:0] offset;
+    logic [7:0] mask;
+    size_less = 3'($urandom_range(7, 1));
+    first = {3'($urandom), 3'($urandom_range(7 - int'(size_less)))};
+    mask = 8'($urandom) & 8'((16'(1) << (int'(size_less) + 1)) - 1);
+    offset = 3'($urandom_range(int'(size_less)));
+    mask[offset] = 1'b1;
+    return {
+      2'b00, first, size_less, offset, 3'($urandom), 12'($urandom), 12'($urandom), mask, 5'b00000,
+      10'($urandom)
+    };
+  endfunction
+
+  function automatic logic [63:0] body_word();
+    if (cluster_pct != 0 && $urandom_range(99) < cluster_pct) return cluster_word();
+    return hit_word();
   endfunction
 
   function automatic logic [63:0] trailer_skeleton(bit is_event);
@@ -198,6 +222,7 @@ module tb_formatter;
   int hit_run;
   int trailers_in;
   int trailers_out;
+  int clusters_in;
   int words_out;
   int isolated_checked;
   int errors;
@@ -331,9 +356,10 @@ module tb_formatter;
             expected_q.push_back(word);
             expected_trailer_q.push_back(1'b0);
           end
-          2'b10: begin
+          2'b10, 2'b00: begin
             crc_run = crc_word(crc_run, word);
             hit_run++;
+            if (word[63:62] == 2'b00) clusters_in++;
             expected_q.push_back(word);
             expected_trailer_q.push_back(1'b0);
           end
@@ -412,7 +438,7 @@ module tb_formatter;
     frame_info_q.push_back(info);
     number = is_event ? FRAME_W'({$urandom, $urandom}) : FRAME_W'(frame_number);
     word_q.push_back(header_word(is_event, number));
-    repeat (plan.hits) word_q.push_back(hit_word());
+    repeat (plan.hits) word_q.push_back(body_word());
     word_q.push_back(trailer_skeleton(is_event));
     frame_number++;
     last_isolated = plan.isolated;
@@ -462,6 +488,7 @@ module tb_formatter;
     void'($value$plusargs("valid=%d", valid_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("full_rate=%d", full_rate));
+    void'($value$plusargs("cluster=%d", cluster_pct));
     void'($value$plusargs("max_cycles=%d", max_cycles));
 
     // Reference CRC against the standard check value
@@ -479,6 +506,7 @@ module tb_formatter;
     quiet = 0;
     trailers_in = 0;
     trailers_out = 0;
+    clusters_in = 0;
     words_out = 0;
     isolated_checked = 0;
     errors = 0;
@@ -531,12 +559,16 @@ module tb_formatter;
       $error("input held back in %0d cycles with tready high", stall_errors);
       errors++;
     end
+    if (cluster_pct != 0 && clusters_in == 0) begin
+      $error("no cluster word was sent");
+      errors++;
+    end
     if (directed != 0 && !(seen_below && seen_limit && seen_above && seen_far)) begin
       $error("saturation cases missed: %0b%0b%0b%0b", seen_below, seen_limit, seen_above, seen_far);
       errors++;
     end
-    $display("%0d frames, %0d words, %0d isolated totals, %0d losses, %0d cycles", trailers_out,
-             words_out, isolated_checked, assigned, now);
+    $display("%0d frames, %0d words, %0d cluster words, %0d isolated totals, %0d losses, %0d cycles",
+             trailers_out, words_out, clusters_in, isolated_checked, assigned, now);
     if (errors != 0) $fatal(1, "TB FAIL: %0d errors", errors);
     if (trailers_out != plans.size())
       $fatal(1, "TB FAIL: %0d of %0d trailers", trailers_out, plans.size());
