@@ -17,6 +17,12 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tw_reg_pkg.sv"
 
 // make_hit_word drops the marker flag and the sequence number of the group
-// word, which steer the merger and have no field in the hit word, and the
-// walk selection, which the merger sends beside the word.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tw_pkg.sv" -match "*'hit'[66:58,1:0]*"
+// word, which steer the merger and have no field in the hit word, the walk
+// selection, which the merger sends beside the word, and the cluster size,
+// which a hit does not have.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tw_pkg.sv" -match "*'hit'[69:61,4:0]*"
+
+// make_cluster_word drops the same steering fields, the edge type, which
+// only marks the group word as a cluster, and the walk selection, which a
+// cluster does not take.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tw_pkg.sv" -match "*'cluster'[69:61,54:53,4:3]*"
