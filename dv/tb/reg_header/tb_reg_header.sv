@@ -6,7 +6,7 @@ module tb_reg_header;
 
   import "DPI-C" function int tw_header_count();
   import "DPI-C" function string tw_header_name(input int index);
-  import "DPI-C" function int unsigned tw_header_value(input int index);
+  import "DPI-C" function longint unsigned tw_header_value(input int index);
   import "DPI-C" function int unsigned tw_header_stat_lost(input int channel);
   import "DPI-C" function int unsigned tw_header_coinc_pair(input int pair);
 
@@ -14,7 +14,7 @@ module tb_reg_header;
 
   logic clk = 1'b0;
   int cycles = 0;
-  int unsigned expected[string];
+  longint unsigned expected[string];
   bit seen[string];
   int errors = 0;
   int checked = 0;
@@ -29,12 +29,71 @@ module tb_reg_header;
     end
   end
 
-  function automatic int unsigned field_mask(input int lsb, input int width);
+  function automatic longint unsigned field_mask(input int lsb, input int width);
     return ((64'(1) << width) - 1) << lsb;
   endfunction
 
   function automatic void expect_value(input string name, input longint unsigned value);
-    expected[name] = 32'(value);
+    expected[name] = value;
+  endfunction
+
+  // Lowest set bit of a field mask
+  function automatic int mask_shift(input logic [WORD_W-1:0] mask);
+    for (int bit_index = 0; bit_index < WORD_W; bit_index++) begin
+      if (mask[bit_index]) return bit_index;
+    end
+    return -1;
+  endfunction
+
+  // A word field and its shift, found by setting the field alone in the
+  // package's word struct
+  function automatic void expect_word_field(input string name, input logic [WORD_W-1:0] mask);
+    expect_value({name, "_SHIFT"}, mask_shift(mask));
+    expect_value({name, "_MASK"}, mask);
+  endfunction
+
+  function automatic void fill_expected_words();
+    cluster_word_t word;
+    hit_word_t hit;
+
+    hit = '0;
+    hit.tag = tag_e'('1);
+    expect_word_field("TW_WORD_TAG", hit);
+    expect_value("TW_TAG_CLUSTER", TAG_CLUSTER);
+    expect_value("TW_TAG_HEADER", TAG_HEADER);
+    expect_value("TW_TAG_HIT", TAG_HIT);
+    expect_value("TW_TAG_TRAILER", TAG_TRAILER);
+
+    word = '0;
+    word.first = '1;
+    expect_word_field("TW_CLUSTER_FIRST", word);
+    word = '0;
+    word.size_less = '1;
+    expect_word_field("TW_CLUSTER_SIZE_LESS", word);
+    word = '0;
+    word.offset = '1;
+    expect_word_field("TW_CLUSTER_OFFSET", word);
+    word = '0;
+    word.flags.raw = 1'b1;
+    expect_value("TW_CLUSTER_RAW", word);
+    word = '0;
+    word.flags.enc_err = 1'b1;
+    expect_value("TW_CLUSTER_ENC_ERR", word);
+    word = '0;
+    word.flags.tot_ovf = 1'b1;
+    expect_value("TW_CLUSTER_TOT_OVF", word);
+    word = '0;
+    word.coarse = '1;
+    expect_word_field("TW_CLUSTER_COARSE", word);
+    word = '0;
+    word.fine = '1;
+    expect_word_field("TW_CLUSTER_FINE", word);
+    word = '0;
+    word.mask = '1;
+    expect_word_field("TW_CLUSTER_MEMBERS", word);
+    word = '0;
+    word.sum = '1;
+    expect_word_field("TW_CLUSTER_SUM", word);
   endfunction
 
   // EXPECTED VALUES
@@ -74,6 +133,11 @@ module tb_reg_header;
     expect_value("TW_ADDR_WALK_ADDR", ADDR_WALK_ADDR);
     expect_value("TW_ADDR_WALK_DATA", ADDR_WALK_DATA);
     expect_value("TW_ADDR_WALK_STAT", ADDR_WALK_STAT);
+    expect_value("TW_ADDR_CLUSTER_CTRL", ADDR_CLUSTER_CTRL);
+    expect_value("TW_ADDR_CLUSTER_BREAK_LO", ADDR_CLUSTER_BREAK_LO);
+    expect_value("TW_ADDR_CLUSTER_BREAK_HI", ADDR_CLUSTER_BREAK_HI);
+    expect_value("TW_ADDR_CLUSTER_COUNT", ADDR_CLUSTER_COUNT);
+    expect_value("TW_ADDR_CLUSTER_MISSED", ADDR_CLUSTER_MISSED);
     expect_value("TW_ADDR_STAT_LOST", ADDR_STAT_LOST);
     expect_value("TW_STAT_LOST_WORDS", NUM_CHANNELS_MAX);
     expect_value("TW_ADDR_COINC_PAIR", ADDR_COINC_PAIR);
@@ -174,6 +238,11 @@ module tb_reg_header;
     expect_value("TW_WALK_STAT_BUSY1", field_mask(WALK_STAT_BUSY_LSB + 1, 1));
     expect_value("TW_WALK_STAT_CLEARING", field_mask(WALK_STAT_CLEARING_BIT, 1));
 
+    expect_value("TW_CLUSTER_ENABLE_SHIFT", CLUSTER_ENABLE_BIT);
+    expect_value("TW_CLUSTER_ENABLE_MASK", field_mask(CLUSTER_ENABLE_BIT, 1));
+    expect_value("TW_CLUSTER_WINDOW_SHIFT", CLUSTER_WINDOW_LSB);
+    expect_value("TW_CLUSTER_WINDOW_MASK", field_mask(CLUSTER_WINDOW_LSB, CLUSTER_WINDOW_W));
+
     expect_value("TW_IRQ_HIT_LOST", field_mask(IRQ_HIT_LOST, 1));
     expect_value("TW_IRQ_TRIG_LOST", field_mask(IRQ_TRIG_LOST, 1));
     expect_value("TW_IRQ_ENC_ERR", field_mask(IRQ_ENC_ERR, 1));
@@ -200,13 +269,17 @@ module tb_reg_header;
     expect_value("TW_COINC_CTRL_RESET", 32'(HOLDOFF_RESET) << COINC_HOLDOFF_LSB);
     expect_value("TW_WALK_SHIFT_RESET", WALK_SHIFT_RESET);
     expect_value("TW_WALK_CTRL_RESET", 32'(WALK_SHIFT_RESET) << WALK_SHIFT_LSB);
+    expect_value("TW_CLUSTER_CTRL_RESET", 0);
+    expect_value("TW_CLUSTER_BREAK_RESET", 0);
+
+    fill_expected_words();
   endfunction
 
   // COMPARISON
   initial begin
     int count;
     string name;
-    int unsigned value;
+    longint unsigned value;
 
     fill_expected();
     count = tw_header_count();
@@ -224,7 +297,7 @@ module tb_reg_header;
         seen[name] = 1'b1;
         checked++;
         if (value != expected[name]) begin
-          $error("%s is 0x%08x in the header, 0x%08x in the package", name, value, expected[name]);
+          $error("%s is 0x%0x in the header, 0x%0x in the package", name, value, expected[name]);
           errors++;
         end
       end

@@ -6,10 +6,10 @@ extern "C" {
 
 struct header_entry {
   const char *name;
-  unsigned int value;
+  unsigned long long value;
 };
 
-#define ENTRY(name) {#name, (unsigned int)(name)}
+#define ENTRY(name) {#name, (unsigned long long)(name)}
 
 static const struct header_entry entries[] = {
     ENTRY(TW_ADDR_W),
@@ -46,6 +46,11 @@ static const struct header_entry entries[] = {
     ENTRY(TW_ADDR_WALK_ADDR),
     ENTRY(TW_ADDR_WALK_DATA),
     ENTRY(TW_ADDR_WALK_STAT),
+    ENTRY(TW_ADDR_CLUSTER_CTRL),
+    ENTRY(TW_ADDR_CLUSTER_BREAK_LO),
+    ENTRY(TW_ADDR_CLUSTER_BREAK_HI),
+    ENTRY(TW_ADDR_CLUSTER_COUNT),
+    ENTRY(TW_ADDR_CLUSTER_MISSED),
     ENTRY(TW_ADDR_STAT_LOST),
     ENTRY(TW_STAT_LOST_WORDS),
     ENTRY(TW_ADDR_COINC_PAIR),
@@ -136,6 +141,10 @@ static const struct header_entry entries[] = {
     ENTRY(TW_WALK_STAT_BUSY0),
     ENTRY(TW_WALK_STAT_BUSY1),
     ENTRY(TW_WALK_STAT_CLEARING),
+    ENTRY(TW_CLUSTER_ENABLE_SHIFT),
+    ENTRY(TW_CLUSTER_ENABLE_MASK),
+    ENTRY(TW_CLUSTER_WINDOW_SHIFT),
+    ENTRY(TW_CLUSTER_WINDOW_MASK),
     ENTRY(TW_IRQ_HIT_LOST),
     ENTRY(TW_IRQ_TRIG_LOST),
     ENTRY(TW_IRQ_ENC_ERR),
@@ -157,13 +166,38 @@ static const struct header_entry entries[] = {
     ENTRY(TW_COINC_CTRL_RESET),
     ENTRY(TW_WALK_SHIFT_RESET),
     ENTRY(TW_WALK_CTRL_RESET),
+    ENTRY(TW_CLUSTER_CTRL_RESET),
+    ENTRY(TW_CLUSTER_BREAK_RESET),
+    ENTRY(TW_WORD_TAG_SHIFT),
+    ENTRY(TW_WORD_TAG_MASK),
+    ENTRY(TW_TAG_CLUSTER),
+    ENTRY(TW_TAG_HEADER),
+    ENTRY(TW_TAG_HIT),
+    ENTRY(TW_TAG_TRAILER),
+    ENTRY(TW_CLUSTER_FIRST_SHIFT),
+    ENTRY(TW_CLUSTER_FIRST_MASK),
+    ENTRY(TW_CLUSTER_SIZE_LESS_SHIFT),
+    ENTRY(TW_CLUSTER_SIZE_LESS_MASK),
+    ENTRY(TW_CLUSTER_OFFSET_SHIFT),
+    ENTRY(TW_CLUSTER_OFFSET_MASK),
+    ENTRY(TW_CLUSTER_RAW),
+    ENTRY(TW_CLUSTER_ENC_ERR),
+    ENTRY(TW_CLUSTER_TOT_OVF),
+    ENTRY(TW_CLUSTER_COARSE_SHIFT),
+    ENTRY(TW_CLUSTER_COARSE_MASK),
+    ENTRY(TW_CLUSTER_FINE_SHIFT),
+    ENTRY(TW_CLUSTER_FINE_MASK),
+    ENTRY(TW_CLUSTER_MEMBERS_SHIFT),
+    ENTRY(TW_CLUSTER_MEMBERS_MASK),
+    ENTRY(TW_CLUSTER_SUM_SHIFT),
+    ENTRY(TW_CLUSTER_SUM_MASK),
 };
 
 int tw_header_count(void) { return (int)(sizeof(entries) / sizeof(entries[0])); }
 
 const char *tw_header_name(int index) { return entries[index].name; }
 
-unsigned int tw_header_value(int index) { return entries[index].value; }
+unsigned long long tw_header_value(int index) { return entries[index].value; }
 
 unsigned int tw_header_stat_lost(int channel) { return TW_STAT_LOST(channel); }
 
