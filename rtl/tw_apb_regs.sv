@@ -25,11 +25,15 @@ module tw_apb_regs #(
     input  logic                                                   i_switch_room,
     output tw_pkg::cfg_t                                           o_cfg,
     output tw_pkg::coinc_cfg_t                                     o_coinc_cfg,
+    output tw_pkg::cluster_cfg_t                                   o_cluster_cfg,
+    output logic                                                   o_cfg_change,  // first cycle of a frame
     input  logic         [   NUM_CHANNELS-1:0][tw_pkg::LOST_W-1:0] i_lost_inc,
     input  logic         [   NUM_CHANNELS-1:0]                     i_enc_err,
     input  logic                                                   i_trig_seen,
     input  logic                                                   i_trig_lost,
     input  logic                                                   i_coinc_found,
+    input  logic         [                5:0]                     i_cluster_formed,
+    input  logic         [                5:0]                     i_cluster_missed,
     input  logic         [                5:0]                     i_cal_channel,
     input  logic         [                1:0]                     i_cal_state,
     input  logic                                                   i_cal_abandon,
@@ -147,7 +151,12 @@ module tw_apb_regs #(
     SEL_WALK_CTRL1,
     SEL_WALK_ADDR,
     SEL_WALK_DATA,
-    SEL_WALK_STAT
+    SEL_WALK_STAT,
+    SEL_CLUSTER_CTRL,
+    SEL_CLUSTER_BREAK_LO,
+    SEL_CLUSTER_BREAK_HI,
+    SEL_CLUSTER_COUNT,
+    SEL_CLUSTER_MISSED
   } reg_sel_e;
 
   function automatic reg_sel_e decode(input logic [ADDR_W-1:0] address);
@@ -188,6 +197,11 @@ module tw_apb_regs #(
       ADDR_WALK_ADDR: return SEL_WALK_ADDR;
       ADDR_WALK_DATA: return SEL_WALK_DATA;
       ADDR_WALK_STAT: return SEL_WALK_STAT;
+      ADDR_CLUSTER_CTRL: return SEL_CLUSTER_CTRL;
+      ADDR_CLUSTER_BREAK_LO: return SEL_CLUSTER_BREAK_LO;
+      ADDR_CLUSTER_BREAK_HI: return SEL_CLUSTER_BREAK_HI;
+      ADDR_CLUSTER_COUNT: return SEL_CLUSTER_COUNT;
+      ADDR_CLUSTER_MISSED: return SEL_CLUSTER_MISSED;
       default: return SEL_NONE;
     endcase
   endfunction
@@ -568,6 +582,98 @@ module tw_apb_regs #(
 
   assign o_coinc_cfg = coinc_active_r;
 
+  // CLUSTER CONFIGURATION
+  cluster_cfg_t cluster_written_r;
+  cluster_cfg_t cluster_written_nxt;
+  cluster_cfg_t cluster_active_r;
+  logic cluster_pending_r;
+  logic cluster_load;
+  logic cluster_boundary;
+  logic cluster_count_clear;
+  logic cluster_missed_clear;
+  logic [DATA_W-1:0] cluster_ctrl_word;
+
+  localparam cluster_cfg_t CLUSTER_RESET = '{enable: 1'b0, window: '0, breaks: '0};
+
+  always_comb begin
+    cluster_ctrl_word = '0;
+    cluster_ctrl_word[CLUSTER_ENABLE_BIT] = cluster_written_r.enable;
+    cluster_ctrl_word[CLUSTER_WINDOW_LSB+:CLUSTER_WINDOW_W] = cluster_written_r.window;
+  end
+
+  always_comb begin
+    logic [DATA_W-1:0] word;
+    cluster_written_nxt = cluster_written_r;
+    word = '0;
+    case (sel_r)
+      SEL_CLUSTER_CTRL: begin
+        word = merge(cluster_ctrl_word, wdata_r, wstrb_r);
+        cluster_written_nxt.enable = word[CLUSTER_ENABLE_BIT];
+        cluster_written_nxt.window = word[CLUSTER_WINDOW_LSB+:CLUSTER_WINDOW_W];
+      end
+      SEL_CLUSTER_BREAK_LO: begin
+        cluster_written_nxt.breaks[31:0] = merge(cluster_written_r.breaks[31:0], wdata_r, wstrb_r);
+      end
+      SEL_CLUSTER_BREAK_HI: begin
+        cluster_written_nxt.breaks[63:32] = merge(cluster_written_r.breaks[63:32], wdata_r,
+                                                  wstrb_r);
+      end
+      default: ;
+    endcase
+  end
+
+  assign cluster_load = (write_sel inside {SEL_CLUSTER_CTRL, SEL_CLUSTER_BREAK_LO,
+                                           SEL_CLUSTER_BREAK_HI});
+  assign cluster_boundary = i_frame_last && cluster_pending_r;
+  assign cluster_count_clear = (write_sel == SEL_CLUSTER_COUNT);
+  assign cluster_missed_clear = (write_sel == SEL_CLUSTER_MISSED);
+
+  // Cluster clock gate
+  // The cluster registers and both cluster counters share one gate, which
+  // opens on a write, at the boundary that applies it and on a counted
+  // cluster.
+  logic cluster_clk;
+  logic cluster_clk_enable;
+
+  assign cluster_clk_enable = cluster_load || cluster_boundary || cluster_count_clear
+      || cluster_missed_clear || (i_cluster_formed != '0) || (i_cluster_missed != '0);
+
+  tw_clock_gate u_cluster_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (cluster_clk_enable),
+      .o_clk      (cluster_clk)
+  );
+
+  always_ff @(posedge cluster_clk) begin
+    if (!i_rst_n) begin
+      cluster_written_r <= CLUSTER_RESET;
+    end else if (cluster_load) begin
+      cluster_written_r <= cluster_written_nxt;
+    end
+  end
+
+  always_ff @(posedge cluster_clk) begin
+    if (!i_rst_n) begin
+      cluster_pending_r <= 1'b0;
+    end else if (cluster_load) begin
+      cluster_pending_r <= 1'b1;
+    end else if (cluster_boundary) begin
+      cluster_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge cluster_clk) begin
+    if (!i_rst_n) begin
+      cluster_active_r <= CLUSTER_RESET;
+    end else if (cluster_boundary) begin
+      cluster_active_r <= cluster_written_r;
+    end
+  end
+
+  assign o_cluster_cfg = cluster_active_r;
+
   // APPLY AND FRAME BOUNDARY
   // A write in the i_frame_last cycle lands at the boundary edge itself, so
   // the active copy still takes the old value there and the new one a frame
@@ -619,6 +725,34 @@ module tw_apb_regs #(
       active_frame_r <= written_r;
     end
   end
+
+  // CONFIGURATION CHANGE
+  // The frame set loads at every boundary, so a flag of its own records a
+  // write since the last one. A write to a register of any set counts as a
+  // change, also when it leaves the value as it was.
+  logic frame_pending_r;
+  logic cfg_change_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_pending_r <= 1'b0;
+    end else if (written_load) begin
+      frame_pending_r <= 1'b1;
+    end else if (i_frame_last) begin
+      frame_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_change_r <= 1'b0;
+    end else begin
+      cfg_change_r <= i_frame_last
+          && (apply_take || frame_pending_r || coinc_pending_r || cluster_pending_r);
+    end
+  end
+
+  assign o_cfg_change = cfg_change_r;
 
   always_comb begin
     o_cfg.ch_en = active_apply_r.ch_en;
@@ -803,7 +937,10 @@ module tw_apb_regs #(
   end
 
   // STATUS COUNTERS
-  localparam int STEP_W = (POPCOUNT_W > LOST_W) ? POPCOUNT_W : LOST_W;  // widest increment
+  localparam int CLUSTER_STEP_W = $bits(i_cluster_formed);
+  localparam int EVENT_STEP_W = (POPCOUNT_W > LOST_W) ? POPCOUNT_W : LOST_W;
+  // widest increment
+  localparam int STEP_W = (EVENT_STEP_W > CLUSTER_STEP_W) ? EVENT_STEP_W : CLUSTER_STEP_W;
 
   // The overflow is found from the low bits and an AND of the high bits,
   // beside the adder rather than at its carry out, because the carry out
@@ -887,6 +1024,30 @@ module tw_apb_regs #(
       coinc_count_r <= '0;
     end else if (i_coinc_found) begin
       coinc_count_r <= saturating_add(coinc_count_r, STEP_W'(1));
+    end
+  end
+
+  // The cluster sums arrive registered from the top.
+  counter_t cluster_count_r;
+  counter_t cluster_missed_r;
+
+  always_ff @(posedge cluster_clk) begin
+    if (!i_rst_n) begin
+      cluster_count_r <= '0;
+    end else if (cluster_count_clear) begin
+      cluster_count_r <= '0;
+    end else if (i_cluster_formed != '0) begin
+      cluster_count_r <= saturating_add(cluster_count_r, STEP_W'(i_cluster_formed));
+    end
+  end
+
+  always_ff @(posedge cluster_clk) begin
+    if (!i_rst_n) begin
+      cluster_missed_r <= '0;
+    end else if (cluster_missed_clear) begin
+      cluster_missed_r <= '0;
+    end else if (i_cluster_missed != '0) begin
+      cluster_missed_r <= saturating_add(cluster_missed_r, STEP_W'(i_cluster_missed));
     end
   end
 
@@ -1004,6 +1165,11 @@ module tw_apb_regs #(
       SEL_WALK_ADDR: read_word = walk_addr_word;
       SEL_WALK_DATA: read_word = walk_data_word;
       SEL_WALK_STAT: read_word = walk_stat_word;
+      SEL_CLUSTER_CTRL: read_word = cluster_ctrl_word;
+      SEL_CLUSTER_BREAK_LO: read_word = cluster_written_r.breaks[31:0];
+      SEL_CLUSTER_BREAK_HI: read_word = cluster_written_r.breaks[63:32];
+      SEL_CLUSTER_COUNT: read_word = cluster_count_r;
+      SEL_CLUSTER_MISSED: read_word = cluster_missed_r;
       SEL_STAT_LOST: begin
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
           if (lost_index_r == LOST_INDEX_W'(ch)) begin
@@ -1134,6 +1300,40 @@ module tw_apb_regs #(
 
   a_channels_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cfg.ch_en & ~CHANNEL_MASK) == '0);
+
+  // A cluster has two members at least, so a group closes at most half as
+  // many clusters as it has channels in one step.
+  localparam int GROUP_SIZE = (NUM_CHANNELS < GROUP_CHANNELS) ? NUM_CHANNELS : GROUP_CHANNELS;
+  localparam int CLUSTERS_MAX = (NUM_CHANNELS / GROUP_SIZE) * (GROUP_SIZE / 2);
+
+  a_cluster_sums_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    7'(i_cluster_formed) + 7'(i_cluster_missed) <= 7'(CLUSTERS_MAX));
+
+  a_cluster_only_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      cluster_active_r
+  ) |-> $past(
+      i_frame_last && cluster_pending_r
+  ));
+
+  a_cfg_change_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_change |-> $past(i_frame_last));
+
+  a_active_change_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !($stable(
+      active_apply_r
+  ) && $stable(
+      active_frame_r
+  ) && $stable(
+      coinc_active_r
+  ) && $stable(
+      cluster_active_r
+  )) |-> o_cfg_change);
 
   // Reset also changes the sets, so the cycle after it is left out
   a_apply_only_at_boundary :
