@@ -48,7 +48,15 @@ module tw_group #(
     output tw_pkg::res_e                                                    o_snoop_res,
     // coincidence trigger
     input  logic                                                            i_coinc_on,
-    output tw_pkg::lead_flags_t [           CHANNELS-1:0]                     o_lead
+    output tw_pkg::lead_flags_t [           CHANNELS-1:0]                     o_lead,
+    // clustering
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic              [                    2:0]                     i_cluster_window,
+    input  logic              [           CHANNELS-1:0]                     i_cluster_breaks,
+    input  logic                                                            i_cluster_cut,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic              [                    2:0]                     o_cluster_formed,
+    output logic              [                    2:0]                     o_cluster_missed
 );
 
   import tw_pkg::*;
@@ -322,6 +330,10 @@ module tw_group #(
       .o_blocked     (buf_blocked),
       .o_blocked_stop(buf_blocked_stop)
   );
+
+  // CLUSTERING
+  assign o_cluster_formed = '0;
+  assign o_cluster_missed = '0;
 
   // ASSERTIONS
   a_lead_only_when_on :

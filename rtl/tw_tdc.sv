@@ -39,6 +39,8 @@ module tw_tdc #(
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_SIZE;
   localparam int LOSS_SUM_W = $clog2(NUM_CHANNELS * (2 ** LOST_W - 1) + 1);
   localparam int WALK_ADDR_W = $clog2(NUM_CHANNELS * WALK_SEGMENTS);
+  localparam int CLUSTER_COUNT_W = 3;  // clusters of one group and step
+  localparam int CLUSTER_TOTAL_W = 6;  // clusters of all groups in one step
 
   // TIME BASE
   logic [COUNT_W-1:0] count;
@@ -66,6 +68,10 @@ module tw_tdc #(
   logic switch_room;
   coinc_cfg_t coinc_cfg;
   logic coinc_found;
+  cluster_cfg_t cluster_cfg;
+  logic cfg_change;
+  logic [CLUSTER_TOTAL_W-1:0] cluster_formed;
+  logic [CLUSTER_TOTAL_W-1:0] cluster_missed;
   logic [WALK_BANKS-1:0] walk_busy;
   logic walk_clearing;
   walk_ctrl_t [WALK_BANKS-1:0] walk_ctrl;
@@ -97,11 +103,15 @@ module tw_tdc #(
       .i_switch_room (switch_room),
       .o_cfg         (cfg),
       .o_coinc_cfg   (coinc_cfg),
+      .o_cluster_cfg (cluster_cfg),
+      .o_cfg_change  (cfg_change),
       .i_lost_inc    (lost_inc_r),
       .i_enc_err     (enc_err),
       .i_trig_seen   (trig_seen),
       .i_trig_lost   (trig_lost),
       .i_coinc_found (coinc_found),
+      .i_cluster_formed(cluster_formed),
+      .i_cluster_missed(cluster_missed),
       .i_cal_channel (cal_channel),
       .i_cal_state   (cal_state),
       .i_cal_abandon (cal_abandon),
@@ -137,8 +147,40 @@ module tw_tdc #(
           tot_max: cfg.tot_max,
           tdl_span: cfg.tdl_span,
           walk: cfg.walk,
-          cluster: 1'b0
+          cluster: cluster_cfg.enable
       };
+
+  // CLUSTER STEP SETTING
+  // The cut reaches every finder in the cycle that steps the last edge cycle
+  // of the old frame, and the window and breaks of the active copy take over
+  // from the step after it. The cut follows every boundary at which any set
+  // changed, so that no cluster spans a change of configuration.
+  localparam int CUT_DELAY = CLUSTER_STEP_LAG - 1;  // boundary to the cut
+
+  logic [CUT_DELAY-1:0] cut_delay_r;  // bit i: a change i + 1 cycles ago
+  logic cluster_cut;
+  logic [CLUSTER_WINDOW_W-1:0] step_window_r;
+  logic [NUM_CHANNELS-1:0] step_breaks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_delay_r <= '0;
+    end else if (cfg_change || cut_delay_r != '0) begin
+      cut_delay_r <= {cut_delay_r[CUT_DELAY-2:0], cfg_change};
+    end
+  end
+
+  assign cluster_cut = cut_delay_r[CUT_DELAY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_window_r <= '0;
+      step_breaks_r <= '0;
+    end else if (cluster_cut) begin
+      step_window_r <= cluster_cfg.window;
+      step_breaks_r <= cluster_cfg.breaks[NUM_CHANNELS-1:0];
+    end
+  end
 
   // COINCIDENCE TRIGGER
   lead_flags_t [NUM_CHANNELS-1:0] lead;
@@ -220,6 +262,8 @@ module tw_tdc #(
   logic [NUM_GROUPS-1:0][CHAN_W-1:0] snoop_channel;
   logic [NUM_GROUPS-1:0][CODE_W-1:0] snoop_code;
   res_e [NUM_GROUPS-1:0] snoop_res;
+  logic [NUM_GROUPS-1:0][CLUSTER_COUNT_W-1:0] group_formed;
+  logic [NUM_GROUPS-1:0][CLUSTER_COUNT_W-1:0] group_missed;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int FIRST = group * GROUP_SIZE;
@@ -263,9 +307,59 @@ module tw_tdc #(
         .o_snoop_code   (snoop_code[group]),
         .o_snoop_res    (snoop_res[group]),
         .i_coinc_on     (coinc_on),
-        .o_lead         (lead[FIRST+:GROUP_SIZE])
+        .o_lead         (lead[FIRST+:GROUP_SIZE]),
+        .i_cluster_window(step_window_r),
+        .i_cluster_breaks(step_breaks_r[FIRST+:GROUP_SIZE]),
+        .i_cluster_cut   (cluster_cut),
+        .o_cluster_formed(group_formed[group]),
+        .o_cluster_missed(group_missed[group])
     );
   end
+
+  // CLUSTER COUNTS
+  // The groups' counts are registered here and summed over the groups in
+  // the next stage, so the register block adds a registered sum. Both banks
+  // load only while they or their inputs are nonzero.
+  logic [NUM_GROUPS-1:0][CLUSTER_COUNT_W-1:0] group_formed_r;
+  logic [NUM_GROUPS-1:0][CLUSTER_COUNT_W-1:0] group_missed_r;
+  logic [CLUSTER_TOTAL_W-1:0] formed_sum;
+  logic [CLUSTER_TOTAL_W-1:0] missed_sum;
+  logic [CLUSTER_TOTAL_W-1:0] formed_sum_r;
+  logic [CLUSTER_TOTAL_W-1:0] missed_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_formed_r <= '0;
+      group_missed_r <= '0;
+    end else if (group_formed != '0 || group_missed != '0 || group_formed_r != '0
+                 || group_missed_r != '0) begin
+      group_formed_r <= group_formed;
+      group_missed_r <= group_missed;
+    end
+  end
+
+  always_comb begin
+    formed_sum = '0;
+    missed_sum = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      formed_sum += CLUSTER_TOTAL_W'(group_formed_r[group]);
+      missed_sum += CLUSTER_TOTAL_W'(group_missed_r[group]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      formed_sum_r <= '0;
+      missed_sum_r <= '0;
+    end else if (formed_sum != '0 || missed_sum != '0 || formed_sum_r != '0
+                 || missed_sum_r != '0) begin
+      formed_sum_r <= formed_sum;
+      missed_sum_r <= missed_sum;
+    end
+  end
+
+  assign cluster_formed = formed_sum_r;
+  assign cluster_missed = missed_sum_r;
 
   // CODE-DENSITY ENGINE
   logic cal_wr_en;
@@ -447,6 +541,22 @@ module tw_tdc #(
 
   // UNUSED
   logic unused;
-  assign unused = ^{table_valid, cfg};
+  assign unused = ^{table_valid, cfg, cluster_cfg};
+
+  // ASSERTIONS
+  a_cut_after_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cluster_cut |-> $past(cfg_change, CUT_DELAY) && count[CYCLE_W-1:0] == CYCLE_W'(CUT_DELAY));
+
+  a_step_setting_at_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !($stable(
+      step_window_r
+  ) && $stable(
+      step_breaks_r
+  )) |-> $past(
+      cluster_cut
+  ));
 
 endmodule
