@@ -11,7 +11,7 @@ module tw_frame_merger #(
     output logic              [     NUM_GROUPS-1:0] o_grp_ready,
     output logic                                    o_word_valid,
     output logic              [ tw_pkg::WORD_W-1:0] o_word,
-    output tw_pkg::walk_sel_t                       o_word_walk,  // walk selection of a hit word
+    output tw_pkg::walk_sel_t                       o_word_walk,  // walk selection of a hit word, 0 for a cluster
     input  logic                                    i_word_ready,
     output logic                                    o_emit_events,  // the output is in triggered readout
     output logic              [   NUM_CHANNELS-1:0] o_drain_lost,
@@ -212,6 +212,7 @@ module tw_frame_merger #(
 
   logic [WORD_W-1:0] hit_word;
   walk_sel_t hit_walk;
+  logic grant_cluster;
 
   always_comb begin
     grp_word_t granted;
@@ -219,8 +220,14 @@ module tw_frame_merger #(
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (grant[g]) granted = granted | i_grp_word[g];
     end
-    hit_word = make_hit_word(granted);
-    hit_walk = granted.walk;
+    grant_cluster = (granted.edge_type == EDGE_CLUSTER);
+    if (grant_cluster) begin
+      hit_word = make_cluster_word(granted);
+      hit_walk = '0;
+    end else begin
+      hit_word = make_hit_word(granted);
+      hit_walk = granted.walk;
+    end
   end
 
   // GROUP READY AND DRAIN
@@ -228,13 +235,31 @@ module tw_frame_merger #(
   // output is stalled.
   assign o_grp_ready = i_rst_n ? (head_old | marker_take | (send_hit ? grant : '0)) : '0;
 
+  // A drained cluster costs one hit for each member that arrived. Its mask
+  // counts from the first channel, and bits past the group's last channel
+  // are dropped.
+  // verilator lint_off UNUSEDSIGNAL
+  cluster_info_t [NUM_GROUPS-1:0] head_info;  // the width sum only travels in the word
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_GROUPS-1:0] drain_cluster;
+  logic [NUM_GROUPS-1:0][GROUP_CHANNELS-1:0] drain_members;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      head_info[g] = i_grp_word[g].width;
+      drain_cluster[g] = drain_hit[g] && (i_grp_word[g].edge_type == EDGE_CLUSTER);
+      drain_members[g] = GROUP_CHANNELS'(head_info[g].mask) << head_info[g].first;
+    end
+  end
+
   always_comb begin
     o_drain_lost = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int g;
       g = c / GROUP_CHANNELS;
       if (g < NUM_GROUPS) begin
-        o_drain_lost[c] = i_rst_n && drain_hit[g] && (i_grp_word[g].channel == CHAN_W'(unsigned'(c)));
+        o_drain_lost[c] = i_rst_n && (drain_cluster[g] ? drain_members[g][c%GROUP_CHANNELS]
+            : drain_hit[g] && (i_grp_word[g].channel == CHAN_W'(unsigned'(c))));
       end
     end
   end
@@ -387,5 +412,34 @@ module tw_frame_merger #(
 
   valid_low_after_reset :
   assert property (@(posedge i_clk) $past(!i_rst_n) |-> !o_word_valid);
+
+  // Clusters
+  hit_tag_follows_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_hit |=> tag_e'(o_word[WORD_W-1-:2]) == ($past(grant_cluster) ? TAG_CLUSTER : TAG_HIT));
+
+  cluster_without_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_word_valid && tag_e'(o_word[WORD_W-1-:2]) == TAG_CLUSTER |-> o_word_walk == '0);
+
+  // The earliest member has arrived, and every arrived member lies in the
+  // group and is counted once.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_drain_assertions
+    localparam int FIRST = g * GROUP_CHANNELS;
+    localparam int SIZE = (NUM_CHANNELS - FIRST < GROUP_CHANNELS) ? NUM_CHANNELS - FIRST
+        : GROUP_CHANNELS;
+
+    drain_counts_members :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        drain_cluster[g] |-> $countones(o_drain_lost[FIRST+:SIZE]) == $countones(head_info[g].mask));
+
+    drain_counts_earliest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        drain_cluster[g] |-> (o_drain_lost & (NUM_CHANNELS'(1) << i_grp_word[g].channel)) != '0);
+
+    drain_hit_counts_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        drain_hit[g] && !drain_cluster[g] |-> $countones(o_drain_lost[FIRST+:SIZE]) == 1);
+  end
 
 endmodule
