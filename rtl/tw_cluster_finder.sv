@@ -449,7 +449,7 @@ module tw_cluster_finder #(
   )));
 
   a_formed_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_formed) == $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> 32'(o_formed) == $countones(
       $past(o_alloc_valid)
   ));
 
