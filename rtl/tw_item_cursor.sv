@@ -26,7 +26,7 @@ module tw_item_cursor (
   localparam int LOW_W = FRAME_W / 2;
   localparam int HIGH_W = FRAME_W - LOW_W;
 
-  // The 40-bit increment is split in halves, and the high half is chosen
+  // The 40-bit increments are split in halves, and the high half is chosen
   // after both halves are ready, so that no carry ripples across all bits.
   function automatic logic [FRAME_W-1:0] frame_plus_one(input logic [FRAME_W-1:0] frame);
     logic [ LOW_W-1:0] low;
@@ -35,9 +35,20 @@ module tw_item_cursor (
     return {(&low) ? high + HIGH_W'(1) : high, low + LOW_W'(1)};
   endfunction
 
+  function automatic logic [FRAME_W-1:0] frame_plus_two(input logic [FRAME_W-1:0] frame);
+    logic [ LOW_W-1:0] low;
+    logic [HIGH_W-1:0] high;
+    {high, low} = frame;
+    return {(&low[LOW_W-1:1]) ? high + HIGH_W'(1) : high, low + LOW_W'(2)};
+  endfunction
+
   logic in_events_r;
   logic [FRAME_W-1:0] frame_r;
   logic [FRAME_W-1:0] frame_next_r;
+  logic [FRAME_W-1:0] frame_after_r;  // frame_r + 2
+  logic [FRAME_W-1:0] item_next;
+  logic [FRAME_W-1:0] item_after;
+  logic [FRAME_W-1:0] after_next;
   logic [FRAME_W-1:0] count_frame;
   logic decided;
   logic switch_here;
@@ -58,20 +69,31 @@ module tw_item_cursor (
   assign o_frame_next = frame_next_r;
   assign o_item_pop = (!in_events_r && switch_here) || to_frames || (event_valid && i_done);
 
+  // NEXT FRAME NUMBERS
+  // The frame after next is kept ready, so that a close only selects. The
+  // increments of an item's number start at the item register and share no
+  // adder with the close.
+  assign item_next = frame_plus_one(i_item.number);
+  assign item_after = frame_plus_two(i_item.number);
+  assign after_next = frame_plus_one(frame_after_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_events_r <= 1'b0;
       frame_r <= '0;
       frame_next_r <= FRAME_W'(1);
+      frame_after_r <= FRAME_W'(2);
     end else if (!in_events_r && switch_here) begin
       in_events_r <= 1'b1;
     end else if (to_frames) begin
       in_events_r <= 1'b0;
       frame_r <= i_item.number;
-      frame_next_r <= frame_plus_one(i_item.number);
+      frame_next_r <= item_next;
+      frame_after_r <= item_after;
     end else if (frame_valid && i_done) begin
       frame_r <= frame_next_r;
-      frame_next_r <= frame_plus_one(frame_next_r);
+      frame_next_r <= frame_after_r;
+      frame_after_r <= after_next;
     end
   end
 
@@ -89,5 +111,8 @@ module tw_item_cursor (
 
   a_frame_next_tracks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_next_r == frame_r + 1'b1);
+
+  a_frame_after_tracks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_after_r == frame_r + FRAME_W'(2));
 
 endmodule
