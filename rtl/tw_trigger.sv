@@ -351,19 +351,26 @@ module tw_trigger #(
   // An event is released to the readers once its window has ended, so a cut
   // at a later boundary can still shorten it. Nothing is released in the
   // first cycles of a frame, before that frame's cut is known.
-  item_t                  mem_r                                        [ITEM_DEPTH];
-  logic  [ITEM_DEPTH-1:0] pending_r;
-  ptr_t                   rel_ptr_r;
-  ptr_t                   rd_ptr_r                                     [ CONSUMERS];
-  // verilator lint_off UNUSEDSIGNAL
-  item_t                  rel_item;  // only its kind and window decide
-  // verilator lint_on UNUSEDSIGNAL
-  logic                   release_now;
+  item_t mem_r[ITEM_DEPTH];
+  logic [ITEM_DEPTH-1:0] pending_r;
+  logic [ITEM_DEPTH-1:0] clip_entry;
+  ptr_t rel_ptr_r;
+  ptr_t rd_ptr_r[CONSUMERS];
+  item_kind_e rel_kind_r;  // kind and window of the entry at rel_ptr_r
+  stamp_t rel_start_r;
+  stamp_t rel_stop_r;
+  logic release_now;
 
-  assign rel_item = mem_r[rel_ptr_r[ADDR_W-1:0]];
+  always_comb begin
+    for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
+      clip_entry[entry] = clip && pending_r[entry] &&
+          !at_or_after(boundary_stamp, mem_r[entry].stop);
+    end
+  end
+
   assign release_now = (rel_ptr_r != wr_ptr_r) && release_open_r
-      && ((rel_item.kind != ITEM_EVENT) || at_or_after(
-      count20, rel_item.stop
+      && ((rel_kind_r != ITEM_EVENT) || at_or_after(
+      count20, rel_stop_r
   ));
 
   // IDLE
@@ -415,9 +422,7 @@ module tw_trigger #(
     for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
       if (push && (wr_ptr_r[ADDR_W-1:0] == ADDR_W'(entry))) begin
         mem_r[entry] <= push_item;
-      end else if (clip && pending_r[entry] && !at_or_after(
-              boundary_stamp, mem_r[entry].stop
-          )) begin
+      end else if (clip_entry[entry]) begin
         mem_r[entry].stop <= boundary_stamp;
         mem_r[entry].cut  <= 1'b1;
       end
@@ -446,6 +451,43 @@ module tw_trigger #(
     end
   end
 
+  // Release head
+  // The entry at the release pointer is read a cycle ahead at both places
+  // the pointer can take, with this cycle's push and clip applied, so that
+  // the release compare starts at a register rather than behind the queue's
+  // read mux. The copy matches the queue whenever an entry waits for release.
+  logic   [ADDR_W-1:0] rel_stay;
+  logic   [ADDR_W-1:0] rel_step;
+  // verilator lint_off UNUSEDSIGNAL
+  item_t               rel_stay_item;  // only its kind and window are kept
+  item_t               rel_step_item;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                push_at_stay;
+  logic                push_at_step;
+  stamp_t              rel_stay_stop;
+  stamp_t              rel_step_stop;
+
+  assign rel_stay = rel_ptr_r[ADDR_W-1:0];
+  assign rel_step = rel_stay + 1'b1;
+  assign rel_stay_item = mem_r[rel_stay];
+  assign rel_step_item = mem_r[rel_step];
+  assign push_at_stay = push && (wr_ptr_r[ADDR_W-1:0] == rel_stay);
+  assign push_at_step = push && (wr_ptr_r[ADDR_W-1:0] == rel_step);
+  assign rel_stay_stop = clip_entry[rel_stay] ? boundary_stamp : rel_stay_item.stop;
+  assign rel_step_stop = clip_entry[rel_step] ? boundary_stamp : rel_step_item.stop;
+
+  always_ff @(posedge queue_clk) begin
+    if (release_now) begin
+      rel_kind_r  <= push_at_step ? push_item.kind : rel_step_item.kind;
+      rel_start_r <= push_at_step ? push_item.start : rel_step_item.start;
+      rel_stop_r  <= push_at_step ? push_item.stop : rel_step_stop;
+    end else begin
+      rel_kind_r  <= push_at_stay ? push_item.kind : rel_stay_item.kind;
+      rel_start_r <= push_at_stay ? push_item.start : rel_stay_item.start;
+      rel_stop_r  <= push_at_stay ? push_item.stop : rel_stay_stop;
+    end
+  end
+
   // Released windows
   logic   window_valid_r;
   stamp_t window_start_r;
@@ -455,14 +497,14 @@ module tw_trigger #(
     if (!i_rst_n) begin
       window_valid_r <= 1'b0;
     end else begin
-      window_valid_r <= release_now && (rel_item.kind == ITEM_EVENT);
+      window_valid_r <= release_now && (rel_kind_r == ITEM_EVENT);
     end
   end
 
   always_ff @(posedge queue_clk) begin
     if (release_now) begin
-      window_start_r <= rel_item.start;
-      window_stop_r  <= rel_item.stop;
+      window_start_r <= rel_start_r;
+      window_stop_r  <= rel_stop_r;
     end
   end
 
@@ -599,7 +641,7 @@ module tw_trigger #(
 
   assign stale_lat = ((count_cycle < CYCLE_W'(2 * TRIG_PUSH_LATENCY)) && (prev_lat_r > i_trig_lat))
       ? prev_lat_r : i_trig_lat;
-  assign held = (rel_ptr_r != wr_ptr_r) && !at_or_after(rel_item.start, stale_base_r);
+  assign held = (rel_ptr_r != wr_ptr_r) && !at_or_after(rel_start_r, stale_base_r);
 
   always_ff @(posedge queue_clk) begin
     if (!i_rst_n) begin
@@ -610,7 +652,7 @@ module tw_trigger #(
     end else if (!idle_r) begin
       stale_span_r  <= (TRIG_LAT_W + 1)'(stale_lat) + (TRIG_LAT_W + 1)'(STALE_MARGIN);
       stale_base_r  <= count20 - stamp_t'(stale_span_r);
-      stale_stamp_r <= held ? rel_item.start : stale_base_r;
+      stale_stamp_r <= held ? rel_start_r : stale_base_r;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         stale_valid_r[group] <= (mode_r == READOUT_TRIGGERED) && !push
             && (rd_ptr_r[group] == rel_ptr_r);
@@ -638,6 +680,12 @@ module tw_trigger #(
 
   a_triggers_limited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_push |-> used_now < ptr_t'(TRIG_DEPTH));
+
+  a_release_head_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rel_ptr_r != wr_ptr_r) |->
+      (rel_kind_r == mem_r[rel_ptr_r[ADDR_W-1:0]].kind)
+      && (rel_start_r == mem_r[rel_ptr_r[ADDR_W-1:0]].start)
+      && (rel_stop_r == mem_r[rel_ptr_r[ADDR_W-1:0]].stop));
 
   a_release_behind_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
