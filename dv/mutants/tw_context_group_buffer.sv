@@ -30,6 +30,7 @@ module tw_context_group_buffer (
 );
 
   logic [tw_pkg::COUNT_W-1:0] count;
+  logic frame_last;
   logic write_clk;
   logic window_valid;
   logic [tw_pkg::BUF_STAMP_W-1:0] window_start;
@@ -40,14 +41,37 @@ module tw_context_group_buffer (
       .i_rst_n     (i_rst_n),
       .i_test_mode (1'b0),
       .o_count     (count),
-      .o_frame_last()
+      .o_frame_last(frame_last)
   );
+
+  // READOUT MODE
+  // The register block resets the active readout to TRIGGERLESS and applies
+  // a new one only at the edge after a frame's last cycle, so the free input
+  // is held to that here. The assumption belongs to this context alone.
+  logic             reset_seen_r;
+  logic             frame_last_r;
+  tw_pkg::readout_e readout_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_seen_r <= !i_rst_n;
+    frame_last_r <= i_rst_n && frame_last;
+    readout_r    <= i_readout;
+  end
+
+  always_comb begin
+    if (reset_seen_r) begin
+      assume (i_readout == tw_pkg::READOUT_TRIGGERLESS);
+    end else if (!frame_last_r) begin
+      assume (i_readout == readout_r);
+    end
+  end
 
   tw_trigger #(
       .NUM_GROUPS(1)
   ) u_trigger (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_test_mode    (1'b0),
       .i_count        (count),
       .i_trigger      (i_trigger),
       .i_internal     (i_internal),
