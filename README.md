@@ -165,8 +165,8 @@ specification states are in the [interface specification](doc/interface.rst).
 | Branch coverage of the RTL | at least 90% | 96.8% (3,218 of 3,324 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction, the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows: 60 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| `make ci` on eight cores | half an hour | not measured on an idle machine; 83 minutes on a clean clone while other jobs loaded the machine (load average 10 to 35), 633 of 634 checks passing, the one failure the d10-01 proof at its time limit, since waived | `.ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows: 60 killed, 6 proved equivalent, 1 waived (d10-01 proved in a later run of its own) | `make mutants` |
+| `make ci` on eight cores | half an hour | not measured on an idle machine; 83 minutes on a clean clone while other jobs loaded the machine (load average 10 to 35), 633 of 634 checks passing, the one failure the d10-01 proof at its time limit, since proved under the context's readout assumption | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
 
 ## Known issues
@@ -218,9 +218,6 @@ figure.
   102 minutes before this release, because every run keeps its seed, load,
   length and checks in both simulators and the 520 runs carry most of the
   cost.
-- Mutant d10-01 is waived rather than proved, because its proof's context
-  leaves the readout mode free and no longer holds with the trigger unit's
-  ages reset saturated ([Mutants](dv/mutants/README.rst)).
 - "Every accepted hit leaves exactly once" is proved at reduced sizes, and
   its span and stream properties only to 20 and 17 cycles with a queue model
   for the trigger unit in the events proofs, so frames or events held back
