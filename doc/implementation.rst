@@ -21,24 +21,31 @@ results.
      - 64 channels (``make synth``)
      - 8 channels (``make synth-layout``)
    * - Cells
-     - 769,101
-     - 115,262
+     - 772,559
+     - 116,847
    * - Registers
-     - 152,347
-     - 25,656
+     - 152,789
+     - 25,818
    * - Area (um^2)
-     - 152,923
-     - 23,424
+     - 153,296
+     - 23,638
    * - Register bits behind clock gates
      - 98.6%
-     - 98.4%
+     - 98.5%
    * - Worst / total slack by ideal clocks, tree of the time-walk release
        before the timing work below
      - -100.8 / -8,961 ps (269 failing endpoints)
      - -50.8 / -753 ps (19 failing endpoints)
-   * - The same, final RTL
+   * - The same, after the first five changes below
      - -100.6 / -2,538 ps (133 failing endpoints)
      - -37.7 / -432 ps (12 failing endpoints)
+   * - The same, with the cluster fields in the package, before the last
+       two changes below
+     - -100.7 / -12,395 ps (634 failing endpoints)
+     - -32.8 / -875 ps (45 failing endpoints)
+   * - The same, final RTL
+     - -199.2 / -17,258 ps (257 failing endpoints)
+     - +35.0 ps (no failing endpoint)
 
 The arbiter keeps eight copies of its count at 64 channels, one a group,
 which we counted in the netlist.
@@ -66,30 +73,41 @@ These changes took away the families that led before:
 - The time-walk unit forms the 13 x 9 slope product as two 13 x 4 partial
   products in one stage and sums them in the next, and its base
   subtraction takes a carry select ahead of the table address.
+- Every item cursor keeps the frame after next in a register, so that a
+  close only selects the next frame number. The increments of a queue
+  item's number start at the item register and share no adder with the
+  close. The merger's close cursor had the worst path at 64 channels, a
+  40-bit increment behind the item's compare.
+- The trigger unit reads the entry at its release pointer a cycle ahead,
+  at both places that the pointer can take and with that cycle's push and
+  clip applied, so the release compare starts at a register rather than
+  behind the queue's read mux (all 12 endpoints at eight channels).
 
-At 64 channels 133 endpoints still fail:
+At 64 channels 257 endpoints still fail, none in the trigger unit, the
+cursors or the time-walk unit:
 
-- 110 start at a group's arbiter count (-43.9 ps). Its copy still fans out
-  to the group's eight FIFO heads and the first stage of the oldest-stamp
-  tree, which layout buffering serves.
-- 5 start at the trigger unit's queue item and end at the merger's close
-  cursor, whose 40-bit frame increment follows the item's compare
-  (-100.6 ps, the worst path).
-- 8 start at a group buffer's window read pointer and end at its end
-  pointer (-23.7 ps).
+- 80 start at a group buffer's ready flag and end at the lookup's oldest
+  stamp, through nets of up to 57 loads and a compare built as a ripple
+  (-199.2 ps, the worst path). 32 more reach the same stamp from its valid
+  flag (-37.1 ps).
+- 58 start at a group buffer's window read pointer and end at its end
+  pointer (-136.6 ps).
 - 5 start at an edge assembler's configuration and end at its window flags
-  (-39.2 ps).
-- 4 are the register block's lost counters and 1 the power controller's
-  shared state (-39.5 ps and less).
+  (-132.1 ps).
+- 79 start at a group's arbiter count and end at the first stage of the
+  oldest-stamp tree (-36.5 ps).
+- 2 are the register block's trigger count and 1 the power controller's
+  shared state (-22.2 ps and less).
 
-At eight channels all 12 failing endpoints start at the trigger unit's
-relative pointer and end at its pending flags (-37.7 ps). No failing path
-goes through the time-walk unit in either build.
+At eight channels no endpoint fails, with +35.0 ps of worst slack.
 
 Runs of two trees that differ by a few lines in one unit moved the worst
 slack of unchanged units by up to 100 ps, so these figures are noisy. The
-layout estimate meets the clock by 1 ps at 64 channels and by 12 ps at
-eight, and the routed layout meets it by 105.8 ps at WC.
+last two changes touched neither the lookup nor the group buffer's ready,
+yet the family between them went from -27.0 ps to -199.2 ps, and the
+arbiter's count into the FIFO heads (212 endpoints, -55.1 ps) passed. The
+layout estimate meets the clock by 6 ps at 64 channels and by 12 ps at
+eight, and the last routed layout met it by 105.8 ps at WC.
 
 Layout
 ------
