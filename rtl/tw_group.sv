@@ -307,6 +307,7 @@ module tw_group #(
       .i_hit         (hit),
       .o_ready       (buf_ready),
       .o_write_busy  (buf_write_busy),
+      .i_held        ('0),
       .i_oldest_stamp(oldest_r),
       .o_word_valid  (o_word_valid),
       .o_word        (buffer_word),

@@ -15,6 +15,7 @@ module tw_group_buffer #(
     input  tw_pkg::conv_hit_t                           i_hit,
     output logic                                        o_ready,
     output logic                                        o_write_busy,
+    input  logic              [                    2:0] i_held,
     input  logic              [    tw_pkg::STAMP_W-1:0] i_oldest_stamp,
     output logic                                        o_word_valid,
     output tw_pkg::grp_word_t                           o_word,
@@ -145,7 +146,9 @@ module tw_group_buffer #(
   // and the oldest stamp keep the free clock, because the time index and
   // span completion go on while the group is closed.
   logic                            in_valid_r;
-  tw_pkg::conv_hit_t               in_hit_r;
+  // verilator lint_off UNUSEDSIGNAL
+  tw_pkg::conv_hit_t               in_hit_r;  // its cluster decision is spent upstream
+  // verilator lint_on UNUSEDSIGNAL
   stamp_t                          in_count_r;
   logic              [SHORT_W-1:0] in_oldest_r;
 
@@ -195,6 +198,8 @@ module tw_group_buffer #(
   assign wr_next = wr_ptr_r + ptr_t'(write_en);
   assign used_step = used_r + fill_t'(write_en);
 
+  // A cluster entry has no walk selection, and its size less one takes that
+  // field and the spare bit.
   always_comb begin
     write_data.stamp = widen(in_hit_r.stamp, in_count_r);
     write_data.spare = 1'b0;
@@ -204,6 +209,9 @@ module tw_group_buffer #(
     write_data.flags = in_hit_r.flags;
     write_data.fine = in_hit_r.fine;
     write_data.width = in_hit_r.width;
+    if (in_hit_r.edge_type == tw_pkg::EDGE_CLUSTER) begin
+      {write_data.spare, write_data.walk} = in_hit_r.size_less;
+    end
   end
 
   always_ff @(posedge i_clk_write) begin
@@ -833,10 +841,13 @@ module tw_group_buffer #(
   // READY
   // Leave room for the lookup's slots plus one, because the record granted in
   // the cycle that sees ready still arrives. The hits on the port and in the
-  // input stage are counted as written, since ready is registered.
+  // input stage are counted as written, since ready is registered. So is
+  // every cluster entry the accumulator still holds, because an entry is
+  // written without waiting for ready.
   logic [PTR_W+1:0] committed;
 
-  assign committed = (PTR_W + 2)'(used) + (PTR_W + 2)'(in_valid_r) + (PTR_W + 2)'(i_hit_valid);
+  assign committed = (PTR_W + 2)'(used) + (PTR_W + 2)'(in_valid_r) + (PTR_W + 2)'(i_hit_valid)
+      + (PTR_W + 2)'(i_held);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -871,9 +882,7 @@ module tw_group_buffer #(
   // while a read or marker is issued or in flight and while a word leaves.
   logic read_open;
   logic read_clk;
-  // verilator lint_off UNUSEDSIGNAL
-  tw_pkg::buf_hit_t rd1_hit_r;  // its spare bit is not read
-  // verilator lint_on UNUSEDSIGNAL
+  tw_pkg::buf_hit_t rd1_hit_r;
 
   always_ff @(posedge read_clk) begin
     if (!i_rst_n) begin
@@ -930,6 +939,10 @@ module tw_group_buffer #(
       push_word.coarse = (rd1_r.req.kind == SCAN_WINDOW) ? offset : rd1_hit_r.stamp[CYCLE_W-1:0];
       push_word.fine = rd1_hit_r.fine;
       push_word.width = rd1_hit_r.width;
+      if (rd1_hit_r.edge_type == tw_pkg::EDGE_CLUSTER) begin
+        push_word.walk = '0;
+        push_word.size_less = {rd1_hit_r.spare, rd1_hit_r.walk};
+      end
     end
   end
 
@@ -1123,6 +1136,9 @@ module tw_group_buffer #(
 
   a_read_gate_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push || word_load |-> read_open);
+
+  a_held_within_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_held <= 3'(tw_pkg::CLUSTER_SLOTS));
 
   a_ready_means_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -38,6 +38,11 @@ module tb_group_buffer;
   int trig_burst = 0;  // a trigger every eight cycles while a stall lasts
   int blocked_drop = 1;  // drop records held back by a blocked buffer, as the group does
   int expect_blocked = 0;
+  int cluster_permille = 0;  // share of hits that are cluster entries
+  int hold_permille = 0;  // chance that a hit leaving the lookup is held as a cluster entry
+  int merge_permille = 0;  // chance that a held hit joins an entry already held
+  int hold_max = 24;  // cycles an entry is held at most
+  int min_entries = 0;  // held entries that must be written
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -46,6 +51,7 @@ module tb_group_buffer;
   logic hit_valid;
   conv_hit_t hit;
   logic ready;
+  logic [2:0] held;
   logic [STAMP_W-1:0] oldest_stamp;
   logic word_valid;
   grp_word_t word;
@@ -71,6 +77,7 @@ module tb_group_buffer;
       .i_hit         (hit),
       .o_ready       (ready),
       .o_write_busy  (),
+      .i_held        (held),
       .i_oldest_stamp(oldest_stamp),
       .o_word_valid  (word_valid),
       .o_word        (word),
@@ -105,6 +112,24 @@ module tb_group_buffer;
   record_t fifo_q[CHANNELS][$];  // derandomizer
   record_t lookup_q[$];  // arbiter output and lookup
   int rr_next;
+
+  // CLUSTER ENTRIES
+  // Held entries stand for the accumulator's slots. A slot takes a hit off
+  // the lookup output and writes it later, in a cycle without a passing
+  // hit. A hit that joins a held entry is absorbed, and the entry keeps the
+  // earlier of the two.
+  typedef struct {
+    bit used;
+    longint stamp;
+    conv_hit_t hit;
+    longint due;
+  } slot_t;
+
+  slot_t hold_slot[CLUSTER_SLOTS];
+  int entries_held = 0;
+  int entries_written = 0;
+  int entries_merged = 0;
+  int held_full_cycles = 0;  // cycles with a held entry while the buffer refuses records
 
   grp_word_t expected_q[longint][$];  // key frame x 64 + channel
   int frame_hits[longint];
@@ -158,6 +183,7 @@ module tb_group_buffer;
       fifo_q[ch].delete();
     end
     lookup_q.delete();
+    foreach (hold_slot[i]) hold_slot[i].used = 1'b0;
     expected_q.delete();
     frame_hits.delete();
     frame_now = 0;
@@ -165,6 +191,9 @@ module tb_group_buffer;
     for (int i = 0; i < HISTORY; i++) oldest_history[i] = 0;
   endfunction
 
+  // A cluster entry carries its size less one, and whatever comes in on
+  // the walk field must not reach the word. Other hits carry a decision and
+  // a size field that the buffer drops.
   function automatic conv_hit_t make_hit(int ch, longint stamp);
     conv_hit_t h;
     h.stamp = stamp[STAMP_W-1:0];
@@ -174,6 +203,16 @@ module tb_group_buffer;
     h.fine = FINE_W'($urandom);
     h.width = WIDTH_W'($urandom);
     h.walk = walk_sel_t'(2'($urandom));
+    h.dec = '0;
+    h.size_less = '0;
+    if (cluster_permille != 0) begin
+      h.dec = cluster_dec_t'({1'b0, SLOT_W'($urandom)});
+      h.size_less = 3'($urandom);
+      if ($urandom_range(999) < cluster_permille) begin
+        h.edge_type = EDGE_CLUSTER;
+        h.size_less = 3'($urandom_range(7, 1));
+      end
+    end
     return h;
   endfunction
 
@@ -189,6 +228,10 @@ module tb_group_buffer;
     w.fine = h.fine;
     w.width = h.width;
     w.walk = h.walk;
+    if (h.edge_type == EDGE_CLUSTER) begin
+      w.walk = '0;
+      w.size_less = h.size_less;
+    end
     return w;
   endfunction
 
@@ -234,6 +277,10 @@ module tb_group_buffer;
         w.fine = seen_q[i].hit.fine;
         w.width = seen_q[i].hit.width;
         w.walk = seen_q[i].hit.walk;
+        if (seen_q[i].hit.edge_type == EDGE_CLUSTER) begin
+          w.walk = '0;
+          w.size_less = seen_q[i].hit.size_less;
+        end
         expected.push_back(w);
       end
     end
@@ -426,7 +473,59 @@ module tb_group_buffer;
     foreach (lookup_q[i]) begin
       if (lookup_q[i].stamp < oldest) oldest = lookup_q[i].stamp;
     end
+    foreach (hold_slot[i]) begin
+      if (hold_slot[i].used && hold_slot[i].stamp < oldest) oldest = hold_slot[i].stamp;
+    end
     return oldest;
+  endfunction
+
+  // A held entry whose time has come waits for the buffer port, and the
+  // group takes no record into the lookup meanwhile.
+  function automatic bit entry_waiting();
+    foreach (hold_slot[i]) begin
+      if (hold_slot[i].used && hold_slot[i].due <= now) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Takes a hit off the lookup output into a held entry, and tells whether
+  // it did.
+  function automatic bit hold_take(record_t rec);
+    int free_slot = -1;
+    int open_slot = -1;
+    foreach (hold_slot[i]) begin
+      if (!hold_slot[i].used && free_slot < 0) free_slot = i;
+      if (hold_slot[i].used && hold_slot[i].due > now && open_slot < 0) open_slot = i;
+    end
+    if (open_slot >= 0 && $urandom_range(999) < merge_permille) begin
+      if (rec.stamp < hold_slot[open_slot].stamp) begin
+        hold_slot[open_slot].stamp = rec.stamp;
+        hold_slot[open_slot].hit   = rec.hit;
+      end
+      entries_merged++;
+      return 1'b1;
+    end
+    if (free_slot < 0) return 1'b0;
+    hold_slot[free_slot].used  = 1'b1;
+    hold_slot[free_slot].stamp = rec.stamp;
+    hold_slot[free_slot].hit   = rec.hit;
+    hold_slot[free_slot].due   = now + $urandom_range(hold_max, 1);
+    held++;
+    entries_held++;
+    return 1'b1;
+  endfunction
+
+  function automatic void write_entry();
+    foreach (hold_slot[i]) begin
+      if (hold_slot[i].used && hold_slot[i].due <= now) begin
+        hit_valid = 1'b1;
+        hit = hold_slot[i].hit;
+        model_present(hold_slot[i].hit, hold_slot[i].stamp);
+        hold_slot[i].used = 1'b0;
+        entries_written++;
+        return;
+      end
+    end
   endfunction
 
   // One cycle of the hit source, driven between clock edges
@@ -479,7 +578,7 @@ module tb_group_buffer;
         end
       end
     end
-    if (ready) begin
+    if (ready && !entry_waiting()) begin
       for (int i = 0; i < CHANNELS; i++) begin
         int ch = (rr_next + i) % CHANNELS;
         if (fifo_q[ch].size() != 0) begin
@@ -492,15 +591,22 @@ module tb_group_buffer;
       end
     end
 
-    // Lookup output
+    // Lookup output and held entries. The held count covers the slot that
+    // takes a hit in this cycle and the entry written in it.
     hit_valid = 1'b0;
     hit = make_hit(0, longint'($urandom));
+    held = '0;
+    foreach (hold_slot[i]) held += 3'(hold_slot[i].used);
     if (lookup_q.size() != 0 && lookup_q[0].due <= now) begin
       rec = lookup_q.pop_front();
-      hit_valid = 1'b1;
-      hit = rec.hit;
-      model_present(rec.hit, rec.stamp);
+      if (!(hold_permille != 0 && $urandom_range(999) < hold_permille && hold_take(rec))) begin
+        hit_valid = 1'b1;
+        hit = rec.hit;
+        model_present(rec.hit, rec.stamp);
+      end
     end
+    if (!hit_valid) write_entry();
+    if (held != 0 && !ready) held_full_cycles++;
 
     // Oldest stamp, optionally stale
     for (int i = HISTORY - 1; i > 0; i--) oldest_history[i] = oldest_history[i-1];
@@ -560,6 +666,11 @@ module tb_group_buffer;
     void'($value$plusargs("trig_burst=%d", trig_burst));
     void'($value$plusargs("blocked_drop=%d", blocked_drop));
     void'($value$plusargs("expect_blocked=%d", expect_blocked));
+    void'($value$plusargs("clusters=%d", cluster_permille));
+    void'($value$plusargs("hold=%d", hold_permille));
+    void'($value$plusargs("merge=%d", merge_permille));
+    void'($value$plusargs("hold_max=%d", hold_max));
+    void'($value$plusargs("min_entries=%d", min_entries));
     if (windows != 0 && (resets != 0 || reset_cycle != 0)) begin
       $fatal(1, "window runs take no resets");
     end
@@ -587,6 +698,7 @@ module tb_group_buffer;
     count = '0;
     hit_valid = 1'b0;
     hit = make_hit(0, longint'($urandom));
+    held = '0;
     oldest_stamp = '0;
     word_ready = 1'b0;
     item_valid = 1'b0;
@@ -614,6 +726,7 @@ module tb_group_buffer;
         void'(reset_at.pop_front());
         rst_n = 1'b0;
         hit_valid = 1'b0;
+        held = '0;
         word_ready = 1'b1;
         count = '0;
         oldest_stamp = '0;
@@ -670,6 +783,24 @@ module tb_group_buffer;
     end
     if (lossless != 0 && age_drops != 0) begin
       $error("%0d hits aged out in a lossless run", age_drops);
+      errors++;
+    end
+    foreach (hold_slot[i]) begin
+      if (hold_slot[i].used) begin
+        $error("held entry of stamp %0d never written", hold_slot[i].stamp);
+        errors++;
+      end
+    end
+    if (hold_permille != 0) begin
+      $display("entries held %0d, written %0d, hits merged %0d, held at a full buffer %0d cycles",
+               entries_held, entries_written, entries_merged, held_full_cycles);
+    end
+    if (expect_full != 0 && hold_permille != 0 && held_full_cycles == 0) begin
+      $error("no entry was held while the buffer refused records");
+      errors++;
+    end
+    if (entries_written < min_entries) begin
+      $error("%0d held entries written, at least %0d expected", entries_written, min_entries);
       errors++;
     end
     if (expect_blocked != 0 && blocked_drops == 0) begin
