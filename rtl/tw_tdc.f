@@ -15,6 +15,7 @@ rtl/tw_group_arbiter.sv
 rtl/tw_lookup.sv
 rtl/tw_item_cursor.sv
 rtl/tw_group_buffer.sv
+rtl/tw_cluster_accumulator.sv
 rtl/tw_group.sv
 rtl/tw_table_store.sv
 rtl/tw_cd_engine.sv
