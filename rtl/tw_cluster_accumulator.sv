@@ -376,7 +376,8 @@ module tw_cluster_accumulator #(
   assign o_oldest_valid = oldest_valid_r;
   assign o_oldest_stamp = oldest_stamp_r;
 
-  assign o_busy = (allocated_r != '0);
+  // The register of the oldest stamp loads once more after the last write.
+  assign o_busy = (allocated_r != '0) || wrote_r;
   assign o_slot_free = ~allocated_r;
 
   // ASSERTIONS
@@ -421,6 +422,9 @@ module tw_cluster_accumulator #(
 
   a_held_covers_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(held) <= int'(o_held));
+
+  a_oldest_clear_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> !o_oldest_valid);
 
   a_busy_with_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_block |-> o_busy);
