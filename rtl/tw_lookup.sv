@@ -173,6 +173,8 @@ module tw_lookup
     hit.flags.enc_err = head.rec.rec.enc_err;
     hit.flags.tot_ovf = head.rec.rec.tot_ovf;
     hit.walk = head.rec.rec.walk;
+    hit.dec = head.rec.rec.dec;
+    hit.size_less = '0;
 
     if (head_cal) begin
       hit.fine = FINE_W'(FRACTION - int'(f_lead));

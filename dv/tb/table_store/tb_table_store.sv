@@ -201,6 +201,8 @@ module tb_table_store #(
     e.flags.enc_err = record.rec.enc_err;
     e.flags.tot_ovf = record.rec.tot_ovf;
     e.walk = record.rec.walk;
+    e.dec = record.rec.dec;
+    e.size_less = '0;
     if (calibrated) begin
       e.fine = FINE_W'(FRACTION - model_table[channel][record.rec.code]);
     end else begin
@@ -263,6 +265,9 @@ module tb_table_store #(
       r.rec.walk    = walk_sel_t'($urandom % 4);
     end
     r.rec.stamp = count - STAMP_W'($urandom % MAX_AGE);
+    // The decision only travels with the record, so it is taken from the
+    // stamp rather than from a draw of its own, which keeps the stimulus.
+    r.rec.dec = cluster_dec_t'(r.rec.stamp[$bits(cluster_dec_t)-1:0]);
     return r;
   endfunction
 
