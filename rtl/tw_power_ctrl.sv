@@ -108,15 +108,15 @@ module tw_power_ctrl #(
   logic [CHANNELS-1:0] wake_r;
   logic state_clk;  // wake-up, idle counters and status
 
-  // The walk selection only travels with the records, so its change wakes
-  // no channel.
+  // The walk selection and the cluster enable only travel with the records,
+  // so a change of either wakes no channel.
   always_comb begin
     fe_cfg_t next_cfg;
     fe_cfg_t now_cfg;
     next_cfg = shared_r[CFG_DELAY-2];
     now_cfg = shared_r[CFG_DELAY-1];
-    next_cfg.walk = '0;
-    now_cfg.walk = '0;
+    {next_cfg.walk, next_cfg.cluster} = '0;
+    {now_cfg.walk, now_cfg.cluster} = '0;
     shared_change = next_cfg != now_cfg;
   end
   assign enable_next = enable_r[CFG_DELAY-2];
