@@ -14,7 +14,9 @@ module tw_edge_assembler #(
     output logic             [tw_pkg::STAMP_W-1:0] o_tot_stamp,
     output logic                                   o_enc_err,
     output logic                                   o_rec_drop,
-    output tw_pkg::lead_flags_t                    o_lead
+    output logic                                   o_drop_wait,
+    output tw_pkg::lead_flags_t                    o_lead,
+    output logic                                   o_lead_cluster
 );
 
   import tw_pkg::*;
@@ -39,6 +41,7 @@ module tw_edge_assembler #(
     logic [CODE_W-1:0]  code;
     res_e               res;
     walk_sel_t          walk;
+    logic               cluster;
   } new_edge_t;
 
   // STAGE A: INPUT REGISTER
@@ -244,6 +247,7 @@ module tw_edge_assembler #(
       candidate[i].code  = candidate[i].late ? enc_a.pos[i] - p0 : enc_a.pos[i];
       candidate[i].res   = cfg_a.res;
       candidate[i].walk  = cfg_a.walk;
+      candidate[i].cluster = cfg_a.cluster;
     end
   end
 
@@ -328,6 +332,7 @@ module tw_edge_assembler #(
   logic                       bypass_b;
   logic       [TOT_CYC_W-1:0] tot_max_b;
   walk_sel_t                  walk_b;
+  logic                       cluster_b;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,6 +352,7 @@ module tw_edge_assembler #(
       bypass_b    <= 1'b0;
       tot_max_b   <= '0;
       walk_b      <= '0;
+      cluster_b   <= 1'b0;
     end else if (snap_valid_a) begin
       tot_mode_b  <= cfg_a.enable && (cfg_a.edge_mode == EMODE_TOT);
       pass_fall_b <= (cfg_a.edge_mode == EMODE_LEAD_TRAIL);
@@ -354,6 +360,7 @@ module tw_edge_assembler #(
       bypass_b    <= cfg_a.bypass;
       tot_max_b   <= cfg_a.tot_max;
       walk_b      <= cfg_a.walk;
+      cluster_b   <= cfg_a.cluster;
     end
   end
 
@@ -366,6 +373,7 @@ module tw_edge_assembler #(
     cfg_taken.tot_max   = tot_max_b;
     cfg_taken.tdl_span  = span_cfg_r;
     cfg_taken.walk      = walk_b;
+    cfg_taken.cluster   = cluster_b;
   end
 
   // The edges load with every snapshot taken in, so that the enable comes
@@ -376,9 +384,10 @@ module tw_edge_assembler #(
     end
   end
 
-  // Leading edges for the coincidence trigger
+  // Leading edges for the coincidence trigger and clustering
   // They are taken from the classified edges, so a pulse's rising edge is
-  // flagged in TOT mode as soon as it is found.
+  // flagged in TOT mode as soon as it is found. The cluster bit is that of
+  // the same snapshot, which every leading record of a flagged edge carries.
   always_comb begin
     o_lead = '0;
     for (int i = 0; i < 2; i++) begin
@@ -388,6 +397,8 @@ module tw_edge_assembler #(
       end
     end
   end
+
+  assign o_lead_cluster = cluster_b;
 
   // STAGE C: EDGE MODES AND TOT PAIRING
   // Pairing is written out case by case instead of walking over the two
@@ -429,7 +440,7 @@ module tw_edge_assembler #(
   function automatic fe_rec_t single_record(input logic rise, input logic [STAMP_W-1:0] stamp,
                                             input logic [CODE_W-1:0] code, input logic err,
                                             input logic bypass, input res_e res,
-                                            input walk_sel_t walk);
+                                            input walk_sel_t walk, input logic cluster);
     fe_rec_t record;
     record           = '0;
     record.edge_type = rise ? EDGE_LEAD : EDGE_TRAIL;
@@ -439,13 +450,15 @@ module tw_edge_assembler #(
     record.bypass    = bypass;
     record.res       = res;
     record.walk      = walk;
+    record.cluster   = rise && cluster;
     return record;
   endfunction
 
   function automatic fe_rec_t pulse_record(
       input logic [STAMP_W-1:0] stamp, input logic [CODE_W-1:0] code,
       input logic [TOT_CYC_W-1:0] width, input logic [CODE_W-1:0] trail_code, input logic overflow,
-      input logic err, input logic bypass, input res_e res, input walk_sel_t walk);
+      input logic err, input logic bypass, input res_e res, input walk_sel_t walk,
+      input logic cluster);
     fe_rec_t record;
     record            = '0;
     record.edge_type  = EDGE_TOT;
@@ -458,6 +471,7 @@ module tw_edge_assembler #(
     record.bypass     = bypass;
     record.res        = res;
     record.walk       = walk;
+    record.cluster    = cluster;
     return record;
   endfunction
 
@@ -492,7 +506,7 @@ module tw_edge_assembler #(
   always_comb begin
     fe_rec_t lead_overflow;
     lead_overflow = pulse_record(lead_r.stamp, lead_r.code, tot_max_b, '0, 1'b1, lead_err_r | err_b,
-                                 bypass_b, lead_r.res, lead_r.walk);
+                                 bypass_b, lead_r.res, lead_r.walk, lead_r.cluster);
 
     // Leaving TOT mode or disable
     cand[0] = lead_overflow;
@@ -511,11 +525,12 @@ module tw_edge_assembler #(
           lead_err_r | err_b,
           bypass_b,
           lead_r.res,
-          lead_r.walk
+          lead_r.walk,
+          lead_r.cluster
         );
       end
       cand[2] = pulse_record(edge_c[0].stamp, edge_c[0].code, tot_max_b, '0, 1'b1, err_b, bypass_b,
-                             edge_c[0].res, edge_c[0].walk);
+                             edge_c[0].res, edge_c[0].walk, edge_c[0].cluster);
       if (close_fresh) begin
         cand[2] = pulse_record(
           edge_c[0].stamp,
@@ -526,16 +541,17 @@ module tw_edge_assembler #(
           err_b,
           bypass_b,
           edge_c[0].res,
-          edge_c[0].walk
+          edge_c[0].walk,
+          edge_c[0].cluster
         );
       end
       cand_valid[1] = edge_c[0].valid && open_r;
       cand_valid[2] = edge_c[1].valid && rising[0];
     end else begin
       cand[1] = single_record(edge_c[0].rise, edge_c[0].stamp, edge_c[0].code, err_b, bypass_b,
-                              edge_c[0].res, edge_c[0].walk);
+                              edge_c[0].res, edge_c[0].walk, edge_c[0].cluster);
       cand[2] = single_record(edge_c[1].rise, edge_c[1].stamp, edge_c[1].code, err_b, bypass_b,
-                              edge_c[1].res, edge_c[1].walk);
+                              edge_c[1].res, edge_c[1].walk, edge_c[1].cluster);
       cand_valid[1] = rising[0] || (falling[0] && pass_fall_b);
       cand_valid[2] = rising[1] || (falling[1] && pass_fall_b);
     end
@@ -550,7 +566,8 @@ module tw_edge_assembler #(
       lead_err_nxt | err_b,
       bypass_b,
       lead_nxt.res,
-      lead_nxt.walk
+      lead_nxt.walk,
+      lead_nxt.cluster
     );
     cand_valid[3] = tot_mode_b && open_end && end_over;
   end
@@ -597,6 +614,7 @@ module tw_edge_assembler #(
   fe_rec_t [1:0] rec_nxt;
   logic    [1:0] rec_valid_nxt;
   logic          rec_drop_nxt;
+  logic          drop_wait_nxt;
 
   always_comb begin
     logic [2:0] total;
@@ -612,6 +630,10 @@ module tw_edge_assembler #(
       rec_nxt[1] = cand[2];
     end
   end
+
+  // The dropped record is the third valid candidate. It is cand[3] whenever
+  // that one is valid, because cand[3] excludes cand[0].
+  assign drop_wait_nxt = rec_drop_nxt && (cand_valid[3] ? cand[3].cluster : cand[2].cluster);
 
   // Open pulse seen by span completion
   // The oldest TOT stamp is that of the pulse open before the snapshot, or
@@ -640,6 +662,7 @@ module tw_edge_assembler #(
       o_rec_valid <= '0;
       o_enc_err   <= 1'b0;
       o_rec_drop  <= 1'b0;
+      o_drop_wait <= 1'b0;
       o_tot_open  <= 1'b0;
     end else begin
       open_r      <= open_nxt;
@@ -647,6 +670,7 @@ module tw_edge_assembler #(
       o_rec_valid <= rec_valid_nxt;
       o_enc_err   <= err_b || orphan;
       o_rec_drop  <= rec_drop_nxt;
+      o_drop_wait <= drop_wait_nxt;
       o_tot_open  <= tot_open_nxt;
       if (open_nxt) begin
         age_over_r  <= age_over_nxt;
@@ -797,5 +821,125 @@ module tw_edge_assembler #(
   endproperty
   a_open_pulse_not_dropped :
   assert property (p_open_pulse_not_dropped);
+
+  property p_three_candidates_at_most;
+    @(posedge i_clk) disable iff (!i_rst_n) $countones(cand_valid) <= 3;
+  endproperty
+  a_three_candidates_at_most :
+  assert property (p_three_candidates_at_most);
+
+  property p_one_rising_edge;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !(edge_valid_b[0] && edge_b[0].rise && edge_valid_b[1] && edge_b[1].rise);
+  endproperty
+  a_one_rising_edge :
+  assert property (p_one_rising_edge);
+
+  property p_trail_never_waits(int slot);
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_rec_valid[slot] && (o_rec[slot].edge_type == EDGE_TRAIL) |-> !o_rec[slot].cluster;
+  endproperty
+  a_trail_never_waits_0 :
+  assert property (p_trail_never_waits(0));
+  a_trail_never_waits_1 :
+  assert property (p_trail_never_waits(1));
+
+  property p_no_decision_yet(int slot);
+    @(posedge i_clk) disable iff (!i_rst_n) o_rec_valid[slot] |-> (o_rec[slot].dec == '0);
+  endproperty
+  a_no_decision_yet_0 :
+  assert property (p_no_decision_yet(0));
+  a_no_decision_yet_1 :
+  assert property (p_no_decision_yet(1));
+
+  property p_drop_wait_with_drop;
+    @(posedge i_clk) disable iff (!i_rst_n) o_drop_wait |-> o_rec_drop;
+  endproperty
+  a_drop_wait_with_drop :
+  assert property (p_drop_wait_with_drop);
+
+  // Flags and waiting records
+  // The stamps of rising edges flagged with the cluster bit queue up here.
+  // Each record with .cluster, on the ports or dropped, must take the oldest
+  // one, and once the records of a cycle are out, only the flag of a pulse
+  // still open may be left.
+  localparam int FLAG_DEPTH = 4;
+  localparam int FLAG_COUNT_W = $clog2(FLAG_DEPTH + 1);
+
+  logic [FLAG_DEPTH-1:0][STAMP_W-1:0] flag_stamp_r;
+  logic [FLAG_DEPTH-1:0][STAMP_W-1:0] flag_stamp_nxt;
+  logic [FLAG_COUNT_W-1:0] flag_count_r;
+  logic [FLAG_COUNT_W-1:0] flag_count_nxt;
+  logic [FLAG_COUNT_W-1:0] flag_left;
+  logic [STAMP_W-1:0] drop_stamp_r;  // stamp of the record on o_rec_drop
+  logic flag_new;
+  logic [STAMP_W-1:0] flag_new_stamp;
+  logic [2:0] wait_out;  // o_rec[0], o_rec[1], dropped
+  logic [2:0][STAMP_W-1:0] wait_stamp;
+  logic [FLAG_COUNT_W-1:0] wait_count;
+  logic flags_in_order;
+
+  always_ff @(posedge i_clk) begin
+    drop_stamp_r <= cand_valid[3] ? cand[3].stamp : cand[2].stamp;
+  end
+
+  always_comb begin
+    flag_new = 1'b0;
+    flag_new_stamp = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (edge_valid_b[i] && edge_b[i].rise) begin
+        flag_new = cluster_b;
+        flag_new_stamp = edge_b[i].stamp;
+      end
+    end
+  end
+
+  always_comb begin
+    wait_out[0] = o_rec_valid[0] && o_rec[0].cluster;
+    wait_out[1] = o_rec_valid[1] && o_rec[1].cluster;
+    wait_out[2] = o_drop_wait;
+    wait_stamp = {drop_stamp_r, o_rec[1].stamp, o_rec[0].stamp};
+    wait_count = '0;
+    flags_in_order = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      if (wait_out[k]) begin
+        flags_in_order &= (wait_count < flag_count_r) && (flag_stamp_r[wait_count] == wait_stamp[k]);
+        wait_count += 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    flag_left = (wait_count < flag_count_r) ? flag_count_r - wait_count : '0;
+    for (int k = 0; k < FLAG_DEPTH; k++) begin
+      flag_stamp_nxt[k] = (k + int'(wait_count) < FLAG_DEPTH) ? flag_stamp_r[k+int'(wait_count)] : '0;
+    end
+    flag_count_nxt = flag_left;
+    if (flag_new && (flag_left < FLAG_COUNT_W'(FLAG_DEPTH))) begin
+      flag_stamp_nxt[flag_left] = flag_new_stamp;
+      flag_count_nxt = flag_left + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flag_count_r <= '0;
+    end else begin
+      flag_count_r <= flag_count_nxt;
+    end
+    flag_stamp_r <= flag_stamp_nxt;
+  end
+
+  property p_waiting_record_in_flag_order;
+    @(posedge i_clk) disable iff (!i_rst_n) flags_in_order;
+  endproperty
+  a_waiting_record_in_flag_order :
+  assert property (p_waiting_record_in_flag_order);
+
+  property p_flag_left_only_for_open_pulse;
+    @(posedge i_clk) disable iff (!i_rst_n) flag_left == FLAG_COUNT_W'(open_r && lead_r.cluster);
+  endproperty
+  a_flag_left_only_for_open_pulse :
+  assert property (p_flag_left_only_for_open_pulse);
 
 endmodule

@@ -46,18 +46,20 @@ module tw_formal_stamp_order (
   tw_edge_assembler #(
       .NUM_TAPS(NUM_TAPS)
   ) u_assembler (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_count    (count_r),
-      .i_enc      (i_enc),
-      .i_cfg      (i_cfg),
-      .o_rec_valid(wr_valid),
-      .o_rec      (wr_rec),
-      .o_tot_open (),
-      .o_tot_stamp(),
-      .o_enc_err  (),
-      .o_rec_drop (),
-      .o_lead     ()
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_count       (count_r),
+      .i_enc         (i_enc),
+      .i_cfg         (i_cfg),
+      .o_rec_valid   (wr_valid),
+      .o_rec         (wr_rec),
+      .o_tot_open    (),
+      .o_tot_stamp   (),
+      .o_enc_err     (),
+      .o_rec_drop    (),
+      .o_drop_wait   (),
+      .o_lead        (),
+      .o_lead_cluster()
   );
 
   // LAST WRITE

@@ -50,7 +50,8 @@
       && (u_gold.u_assembler.edge_mode_b == tw_pkg::EMODE_LEAD)
       && !u_gold.u_assembler.bypass_b
       && (u_gold.u_assembler.tot_max_b == '0)
-      && (u_gold.u_assembler.walk_b == '0);
+      && (u_gold.u_assembler.walk_b == '0)
+      && !u_gold.u_assembler.cluster_b;
 
   always_comb begin
     if (!start_r) begin

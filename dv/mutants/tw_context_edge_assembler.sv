@@ -15,7 +15,9 @@ module tw_context_edge_assembler #(
     output logic                [tw_pkg::STAMP_W-1:0] o_tot_stamp,
     output logic                                      o_enc_err,
     output logic                                      o_rec_drop,
-    output tw_pkg::lead_flags_t                       o_lead
+    output logic                                      o_drop_wait,
+    output tw_pkg::lead_flags_t                       o_lead,
+    output logic                                      o_lead_cluster
 );
 
   logic front_clk;
@@ -47,18 +49,20 @@ module tw_context_edge_assembler #(
 
   // EDGE ASSEMBLY
   tw_edge_assembler u_assembler (
-      .i_clk      (front_clk),
-      .i_rst_n    (i_rst_n),
-      .i_count    (i_count),
-      .i_enc      (enc),
-      .i_cfg      (enc_cfg),
-      .o_rec_valid(o_rec_valid),
-      .o_rec      (o_rec),
-      .o_tot_open (o_tot_open),
-      .o_tot_stamp(o_tot_stamp),
-      .o_enc_err  (o_enc_err),
-      .o_rec_drop (o_rec_drop),
-      .o_lead     (o_lead)
+      .i_clk         (front_clk),
+      .i_rst_n       (i_rst_n),
+      .i_count       (i_count),
+      .i_enc         (enc),
+      .i_cfg         (enc_cfg),
+      .o_rec_valid   (o_rec_valid),
+      .o_rec         (o_rec),
+      .o_tot_open    (o_tot_open),
+      .o_tot_stamp   (o_tot_stamp),
+      .o_enc_err     (o_enc_err),
+      .o_rec_drop    (o_rec_drop),
+      .o_drop_wait   (o_drop_wait),
+      .o_lead        (o_lead),
+      .o_lead_cluster(o_lead_cluster)
   );
 
 endmodule

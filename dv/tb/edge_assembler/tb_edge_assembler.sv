@@ -29,6 +29,9 @@ module tb_edge_assembler;
   logic     [STAMP_W-1:0] tot_stamp;
   logic                   enc_err;
   logic                   rec_drop;
+  logic                   drop_wait;
+  lead_flags_t            lead;
+  logic                   lead_cluster;
 
   tw_coarse_timer u_timer (
       .i_clk       (clk),
@@ -46,18 +49,20 @@ module tb_edge_assembler;
   assign count_copy = count[STAMP_W-1:0] - 1'b1;
 
   tw_edge_assembler u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_count    (count_copy),
-      .i_enc      (enc),
-      .i_cfg      (cfg),
-      .o_rec_valid(rec_valid),
-      .o_rec      (rec),
-      .o_tot_open (tot_open),
-      .o_tot_stamp(tot_stamp),
-      .o_enc_err  (enc_err),
-      .o_rec_drop (rec_drop),
-      .o_lead     ()
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_count       (count_copy),
+      .i_enc         (enc),
+      .i_cfg         (cfg),
+      .o_rec_valid   (rec_valid),
+      .o_rec         (rec),
+      .o_tot_open    (tot_open),
+      .o_tot_stamp   (tot_stamp),
+      .o_enc_err     (enc_err),
+      .o_rec_drop    (rec_drop),
+      .o_drop_wait   (drop_wait),
+      .o_lead        (lead),
+      .o_lead_cluster(lead_cluster)
   );
 
   // BEHAVIOURAL LINE
@@ -170,6 +175,10 @@ module tb_edge_assembler;
   int                    code_high;
   int                    codes_in_range;
   int                    lead_records;
+  int                    lead_flags_seen;  // rising edges flagged with the cluster bit
+  int                    waiting_seen;  // records with .cluster, on the ports or dropped
+  int                    drop_waits_seen;
+  int                    flags_open;  // flagged rising edges whose record is still due
 
   // TRAFFIC CONTROL
   int                    err_rate;  // one encoder error per this many snapshots, 0 for none
@@ -190,6 +199,7 @@ module tb_edge_assembler;
   bit                    lead_err;
   res_e                  lead_res;
   walk_sel_t             lead_walk;
+  bit                    lead_cluster_model;
   real                   lead_t;
   bit                    drop_fall;
 
@@ -203,11 +213,19 @@ module tb_edge_assembler;
     exp_record_t        recs[$];
     bit                 err;
     int                 lost;
+    bit                 lost_waits;  // a lost record has .cluster
     bit                 tot_open;
     logic [STAMP_W-1:0] tot_oldest;
   } exp_cycle_t;
 
+  // Leading-edge flags of a snapshot, a cycle ahead of its records
+  typedef struct {
+    lead_flags_t flags;
+    bit          cluster;
+  } exp_lead_t;
+
   exp_cycle_t expected[longint];
+  exp_lead_t  expected_lead[longint];
 
   function automatic logic [STAMP_W-1:0] stamp_of(longint b);
     return STAMP_W'(b - reset_cycle);
@@ -227,6 +245,7 @@ module tb_edge_assembler;
     bit                        enabled;
     int                        p0;
     exp_cycle_t                out;
+    exp_lead_t                 lead_out;
     exp_record_t               cand     [$];
     logic        [STAMP_W-1:0] e_stamp;
 
@@ -304,6 +323,8 @@ module tb_edge_assembler;
     p0 = p0_acc >> 2;
 
     // Edges of this snapshot, older first, with coarse correction
+    lead_out.flags = '0;
+    lead_out.cluster = cfg_now.cluster;
     begin
       exp_record_t edge_list[$];
       bit rises[$];
@@ -318,6 +339,10 @@ module tb_edge_assembler;
         if (late) late_seen++;
         edge_list.push_back(item);
         rises.push_back(edges[new_index[k]].rise);
+        if (edges[new_index[k]].rise) begin
+          if (late) lead_out.flags.late = 1'b1;
+          else lead_out.flags.now = 1'b1;
+        end
       end
 
       // Edge modes
@@ -337,6 +362,7 @@ module tb_edge_assembler;
         item.rec.walk    = cfg_now.walk;
         if (cfg_now.edge_mode != EMODE_TOT) begin
           item.rec.edge_type = rises[k] ? EDGE_LEAD : EDGE_TRAIL;
+          item.rec.cluster = rises[k] && cfg_now.cluster;
           if (rises[k] || cfg_now.edge_mode == EMODE_LEAD_TRAIL) cand.push_back(item);
         end else if (rises[k]) begin
           if (pulse_open) cand.push_back(overflow_record(snap_err));
@@ -346,6 +372,7 @@ module tb_edge_assembler;
           lead_err = snap_err;
           lead_res = cfg_now.res;
           lead_walk = cfg_now.walk;
+          lead_cluster_model = cfg_now.cluster;
           lead_t = item.t_lead;
           drop_fall = 1'b0;
         end else if (pulse_open) begin
@@ -365,6 +392,7 @@ module tb_edge_assembler;
             pulse.rec.bypass = cfg_now.bypass;
             pulse.rec.res = lead_res;
             pulse.rec.walk = lead_walk;
+            pulse.rec.cluster = lead_cluster_model;
             pulse.t_lead = lead_t;
             pulse.t_trail = item.t_lead;
             cand.push_back(pulse);
@@ -406,8 +434,9 @@ module tb_edge_assembler;
     // A record beyond the two ports is lost, not an encoder error.
     out.err = snap_err || orphan;
     out.lost = 0;
+    out.lost_waits = 1'b0;
     while (cand.size() > 2) begin
-      void'(cand.pop_back());
+      if (cand.pop_back().rec.cluster) out.lost_waits = 1'b1;
       out.lost++;
     end
     out.recs = cand;
@@ -420,6 +449,7 @@ module tb_edge_assembler;
       end
     end
     expected[out_cycle] = out;
+    if (lead_out.flags != '0) expected_lead[out_cycle-1] = lead_out;
   endtask
 
   function automatic exp_record_t overflow_record(bit snap_err);
@@ -434,6 +464,7 @@ module tb_edge_assembler;
     pulse.rec.bypass = cfg_now.bypass;
     pulse.rec.res = lead_res;
     pulse.rec.walk = lead_walk;
+    pulse.rec.cluster = lead_cluster_model;
     pulse.t_lead = lead_t;
     pulse.t_trail = -1.0;
     overflows_seen++;
@@ -450,6 +481,7 @@ module tb_edge_assembler;
 
   task automatic check_outputs();
     exp_cycle_t want;
+    exp_lead_t want_lead;
     int n;
     if (expected.exists(abs_cycle)) begin
       want = expected[abs_cycle];
@@ -457,8 +489,15 @@ module tb_edge_assembler;
     end else begin
       want.err = 1'b0;
       want.lost = 0;
+      want.lost_waits = 1'b0;
       want.tot_open = 1'b0;
       want.tot_oldest = '0;
+    end
+    want_lead.flags = '0;
+    want_lead.cluster = 1'b0;
+    if (expected_lead.exists(abs_cycle)) begin
+      want_lead = expected_lead[abs_cycle];
+      expected_lead.delete(abs_cycle);
     end
     n = want.recs.size();
     checks++;
@@ -469,12 +508,13 @@ module tb_edge_assembler;
     for (int k = 0; k < n && k < 2; k++) begin
       if (rec_valid[k] && rec[k] != want.recs[k].rec) begin
         $error(
-            "cycle %0d slot %0d: got type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b res %0d, expected type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b res %0d",
+            "cycle %0d slot %0d: got type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b res %0d wait %b, expected type %0d stamp %0d code %0d tot %0d trail %0d err %b ovf %b byp %b res %0d wait %b",
             abs_cycle, k, rec[k].edge_type, rec[k].stamp, rec[k].code, rec[k].tot_cycles,
             rec[k].trail_code, rec[k].enc_err, rec[k].tot_ovf, rec[k].bypass, rec[k].res,
-            want.recs[k].rec.edge_type, want.recs[k].rec.stamp, want.recs[k].rec.code,
-            want.recs[k].rec.tot_cycles, want.recs[k].rec.trail_code, want.recs[k].rec.enc_err,
-            want.recs[k].rec.tot_ovf, want.recs[k].rec.bypass, want.recs[k].rec.res);
+            rec[k].cluster, want.recs[k].rec.edge_type, want.recs[k].rec.stamp,
+            want.recs[k].rec.code, want.recs[k].rec.tot_cycles, want.recs[k].rec.trail_code,
+            want.recs[k].rec.enc_err, want.recs[k].rec.tot_ovf, want.recs[k].rec.bypass,
+            want.recs[k].rec.res, want.recs[k].rec.cluster);
         errors++;
       end else if (rec_valid[k]) begin
         real error_ps;
@@ -512,6 +552,45 @@ module tb_edge_assembler;
     end
     if (rec_drop) lost_seen++;
     lost_expected += want.lost;
+
+    // Leading-edge flags and the records that wait for a decision
+    if (lead != want_lead.flags) begin
+      $error("cycle %0d: lead flags %b, expected %b", abs_cycle, lead, want_lead.flags);
+      errors++;
+    end else if (lead != '0 && lead_cluster != want_lead.cluster) begin
+      $error("cycle %0d: lead cluster bit %b, expected %b", abs_cycle, lead_cluster,
+             want_lead.cluster);
+      errors++;
+    end
+    if (drop_wait != want.lost_waits) begin
+      $error("cycle %0d: drop_wait %b, expected %b", abs_cycle, drop_wait, want.lost_waits);
+      errors++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (rec_valid[k] && rec[k].cluster) begin
+        waiting_seen++;
+        flags_open--;
+      end
+    end
+    if (drop_wait) begin
+      drop_waits_seen++;
+      waiting_seen++;
+      flags_open--;
+    end
+    if (flags_open < 0) begin
+      $error("cycle %0d: more waiting records than flagged rising edges", abs_cycle);
+      errors++;
+      flags_open = 0;
+    end
+    if (lead != '0 && lead_cluster) begin
+      lead_flags_seen++;
+      flags_open++;
+    end
+    if (flags_open > 2) begin
+      $error("cycle %0d: %0d flagged rising edges without a record", abs_cycle, flags_open);
+      errors++;
+    end
+
     if (tot_open != want.tot_open) begin
       $error("cycle %0d: tot_open %b, expected %b", abs_cycle, tot_open, want.tot_open);
       errors++;
@@ -565,6 +644,8 @@ module tb_edge_assembler;
     count_expect++;
     if (reset_next) begin
       expected.delete();
+      expected_lead.delete();
+      flags_open = 0;
       reset_cycle = abs_cycle;
       count_expect = 0;
       after_reset = 1'b1;
@@ -686,9 +767,11 @@ module tb_edge_assembler;
       idle(4);
     end
 
-    // TOT pairs, one within a single period
+    // TOT pairs, one within a single period, and every leading record from
+    // here on waiting for a cluster decision
     cfg_now.edge_mode = EMODE_TOT;
     cfg_now.tot_max   = 9'd12;
+    cfg_now.cluster   = 1'b1;
     idle(4);
     if (last_level) begin
       add_edge_at_tap(next_snap() + 1, 100, 1'b0);
@@ -943,7 +1026,7 @@ module tb_edge_assembler;
           3: cfg_now.bypass = !cfg_now.bypass;
           4: cfg_now.tot_max = 9'($urandom % 64);
           5: reset_for(1 + $urandom % 3);
-          6: cfg_now.walk = walk_sel_t'($urandom % 4);
+          6: {cfg_now.cluster, cfg_now.walk} = 3'($urandom % 8);
           default: cfg_now.edge_mode = edge_mode_e'($urandom % 3);
         endcase
         if (!cfg_now.enable && $urandom % 2 == 0) cfg_now.enable = 1'b1;
@@ -1044,6 +1127,10 @@ module tb_edge_assembler;
     code_high = 0;
     codes_in_range = 0;
     lead_records = 0;
+    lead_flags_seen = 0;
+    waiting_seen = 0;
+    drop_waits_seen = 0;
+    flags_open = 0;
     period_taps = 0;
     void'($value$plusargs("period_taps=%d", period_taps));
     abs_cycle = 0;
@@ -1077,6 +1164,7 @@ module tb_edge_assembler;
     cfg_now.tdl_span = 9'(span_ideal);
     cfg_prev = cfg_now;
     if ($test$plusargs("half")) cfg_now.res = RES_HALF;
+    if ($test$plusargs("cluster")) cfg_now.cluster = 1'b1;
 
     reset_for(4);
     idle(12);
@@ -1096,12 +1184,30 @@ module tb_edge_assembler;
         "checked %0d cycles, %0d records (%0d late, %0d pulses, %0d overflows), %0d orphans, %0d error pulses, %0d lost, P0 %0d (%0s)",
         checks, records_seen, late_seen, pulses_seen, overflows_seen, orphans_seen,
         err_pulses_seen, lost_seen, p0_acc >> 2, p0_measured ? "measured" : "unmeasured");
+    $display("%0d rising edges flagged for clustering, %0d waiting records (%0d dropped)",
+             lead_flags_seen, waiting_seen, drop_waits_seen);
     foreach (expected[cycle]) begin
       if (cycle < abs_cycle || expected[cycle].recs.size() != 0 || expected[cycle].err ||
           expected[cycle].lost != 0) begin
         $error("expected outputs of cycle %0d never checked", cycle);
         errors++;
       end
+    end
+    foreach (expected_lead[cycle]) begin
+      $error("expected lead flags of cycle %0d never checked", cycle);
+      errors++;
+    end
+    if (flags_open != 0) begin
+      $error("%0d flagged rising edges left without a record", flags_open);
+      errors++;
+    end
+    if (test_name == "directed" && drop_waits_seen == 0) begin
+      $error("no dropped record waited for a decision");
+      errors++;
+    end
+    if ($test$plusargs("cluster") && waiting_seen == 0) begin
+      $error("no record waited for a decision");
+      errors++;
     end
     if (lost_seen != lost_expected) begin
       $error("%0d records reported lost, the model lost %0d", lost_seen, lost_expected);
