@@ -9,6 +9,7 @@ rtl/tw_encoder_half.sv
 rtl/tw_encoder.sv
 rtl/tw_edge_assembler.sv
 rtl/tw_chan_fifo.sv
+rtl/tw_cluster_match.sv
 rtl/tw_channel.sv
 rtl/tw_power_ctrl.sv
 rtl/tw_group_arbiter.sv
