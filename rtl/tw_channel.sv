@@ -1,4 +1,4 @@
-// One TDC channel: encoder, edge assembler and derandomizer FIFO.
+// One TDC channel: encoder, edge assembler, derandomizer FIFO and cluster matcher.
 module tw_channel #(
     parameter int NUM_TAPS = tw_pkg::NUM_TAPS_MAX
 ) (
@@ -11,13 +11,21 @@ module tw_channel #(
     input tw_pkg::fe_cfg_t i_cfg,
     output logic o_head_valid,
     output tw_pkg::fe_rec_t o_head,
+    output logic o_head_ready,
     input logic i_pop,
     output logic [tw_pkg::LOST_INC_W-1:0] o_drop_count,
     output logic o_tot_open,
     output logic [tw_pkg::STAMP_W-1:0] o_tot_stamp,
     output logic o_enc_err,
     output logic o_front_busy,
-    output tw_pkg::lead_flags_t o_lead
+    output tw_pkg::lead_flags_t o_lead,
+    output logic o_lead_cluster,
+    // cluster decisions, on the group's clock
+    input logic i_dec_valid,
+    input tw_pkg::cluster_dec_t i_dec,
+    output logic o_lost_valid,
+    output logic [tw_pkg::SLOT_W-1:0] o_lost_slot,
+    output logic o_cluster_busy
 );
 
   import tw_pkg::*;
@@ -27,7 +35,11 @@ module tw_channel #(
   logic [1:0] rec_valid;
   fe_rec_t [1:0] rec;
   logic fifo_empty;
+  logic fifo_head_valid;
+  fe_rec_t fifo_head;
+  cluster_dec_t head_dec;
   logic rec_drop;
+  logic drop_wait;
   logic [LOST_INC_W-1:0] fifo_drop;
   logic [ENC_LATENCY-1:0] enc_busy;
 
@@ -47,18 +59,20 @@ module tw_channel #(
 
   // EDGE ASSEMBLY
   tw_edge_assembler u_assembler (
-      .i_clk      (i_clk_front),
-      .i_rst_n    (i_rst_n),
-      .i_count    (i_count),
-      .i_enc      (enc),
-      .i_cfg      (enc_cfg),
-      .o_rec_valid(rec_valid),
-      .o_rec      (rec),
-      .o_tot_open (o_tot_open),
-      .o_tot_stamp(o_tot_stamp),
-      .o_enc_err  (o_enc_err),
-      .o_rec_drop (rec_drop),
-      .o_lead     (o_lead)
+      .i_clk         (i_clk_front),
+      .i_rst_n       (i_rst_n),
+      .i_count       (i_count),
+      .i_enc         (enc),
+      .i_cfg         (enc_cfg),
+      .o_rec_valid   (rec_valid),
+      .o_rec         (rec),
+      .o_tot_open    (o_tot_open),
+      .o_tot_stamp   (o_tot_stamp),
+      .o_enc_err     (o_enc_err),
+      .o_rec_drop    (rec_drop),
+      .o_drop_wait   (drop_wait),
+      .o_lead        (o_lead),
+      .o_lead_cluster(o_lead_cluster)
   );
 
   // DERANDOMIZER
@@ -70,12 +84,43 @@ module tw_channel #(
       .i_test_mode (i_test_mode),
       .i_wr_valid  (rec_valid),
       .i_wr_rec    (rec),
-      .o_head_valid(o_head_valid),
-      .o_head      (o_head),
+      .o_head_valid(fifo_head_valid),
+      .o_head      (fifo_head),
       .i_pop       (i_pop),
       .o_drop_count(fifo_drop),
       .o_empty     (fifo_empty)
   );
+
+  // CLUSTER DECISIONS
+  // With clustering off no record waits, and the head leaves as before.
+  tw_cluster_match u_match (
+      .i_clk       (i_clk_fifo),
+      .i_rst_n     (i_rst_n),
+      .i_test_mode (i_test_mode),
+      .i_rec_valid (rec_valid),
+      .i_rec_wait  ({rec[1].cluster, rec[0].cluster}),
+      .i_fifo_drop (fifo_drop),
+      .i_drop_wait (drop_wait),
+      .i_dec_valid (i_dec_valid),
+      .i_dec       (i_dec),
+      .i_head_valid(fifo_head_valid),
+      .i_head_wait (fifo_head.cluster),
+      .i_pop       (i_pop),
+      .o_head_ready(o_head_ready),
+      .o_head_dec  (head_dec),
+      .o_lost_valid(o_lost_valid),
+      .o_lost_slot (o_lost_slot),
+      .o_busy      (o_cluster_busy)
+  );
+
+  assign o_head_valid = fifo_head_valid;
+
+  always_comb begin
+    o_head = fifo_head;
+    if (fifo_head.cluster) begin
+      o_head.dec = head_dec;
+    end
+  end
 
   // LOST RECORDS
   assign o_drop_count = fifo_drop + LOST_INC_W'(rec_drop);
@@ -104,5 +149,10 @@ module tw_channel #(
   assert property (@(posedge i_clk_fifo) disable iff (!i_rst_n) fifo_drop <= 2'd2);
   a_empty_matches_head :
   assert property (@(posedge i_clk_fifo) disable iff (!i_rst_n) fifo_empty |-> !o_head_valid);
+  a_ready_head_has_decision :
+  assert property (@(posedge i_clk_fifo) disable iff (!i_rst_n)
+    o_head_valid && o_head.cluster && o_head_ready |-> !$isunknown(
+      o_head.dec
+  ));
 
 endmodule

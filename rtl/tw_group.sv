@@ -57,6 +57,7 @@ module tw_group #(
 
   logic [CHANNELS-1:0] head_valid;
   fe_rec_t [CHANNELS-1:0] head;
+  logic [CHANNELS-1:0] head_ready;
   logic [CHANNELS-1:0] pop;
   logic [CHANNELS-1:0] age_drop;
   logic [CHANNELS-1:0][LOST_INC_W-1:0] drop_count;
@@ -129,26 +130,42 @@ module tw_group #(
   );
 
   // CHANNELS
+  // No cluster decision reaches the channels yet, so their cluster outputs
+  // are left unread.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CHANNELS-1:0] lead_cluster;
+  logic [CHANNELS-1:0] match_lost_valid;
+  logic [CHANNELS-1:0][SLOT_W-1:0] match_lost_slot;
+  logic [CHANNELS-1:0] cluster_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     tw_channel #(
         .NUM_TAPS(NUM_TAPS)
     ) u_channel (
-        .i_clk_front (channel_clk[channel]),
-        .i_clk_fifo  (group_clk),
-        .i_rst_n     (i_rst_n),
-        .i_test_mode (i_test_mode),
-        .i_count     (stamp_count_r),
-        .i_snapshot  (i_snapshot[channel*NUM_TAPS+:NUM_TAPS]),
-        .i_cfg       (fe_cfg[channel]),
-        .o_head_valid(head_valid[channel]),
-        .o_head      (head[channel]),
-        .i_pop       (pop[channel]),
-        .o_drop_count(drop_count[channel]),
-        .o_tot_open  (tot_open[channel]),
-        .o_tot_stamp (tot_stamp[channel]),
-        .o_enc_err   (o_enc_err[channel]),
-        .o_front_busy(front_busy[channel]),
-        .o_lead      (lead[channel])
+        .i_clk_front   (channel_clk[channel]),
+        .i_clk_fifo    (group_clk),
+        .i_rst_n       (i_rst_n),
+        .i_test_mode   (i_test_mode),
+        .i_count       (stamp_count_r),
+        .i_snapshot    (i_snapshot[channel*NUM_TAPS+:NUM_TAPS]),
+        .i_cfg         (fe_cfg[channel]),
+        .o_head_valid  (head_valid[channel]),
+        .o_head        (head[channel]),
+        .o_head_ready  (head_ready[channel]),
+        .i_pop         (pop[channel]),
+        .o_drop_count  (drop_count[channel]),
+        .o_tot_open    (tot_open[channel]),
+        .o_tot_stamp   (tot_stamp[channel]),
+        .o_enc_err     (o_enc_err[channel]),
+        .o_front_busy  (front_busy[channel]),
+        .o_lead        (lead[channel]),
+        .o_lead_cluster(lead_cluster[channel]),
+        .i_dec_valid   (1'b0),
+        .i_dec         ('0),
+        .o_lost_valid  (match_lost_valid[channel]),
+        .o_lost_slot   (match_lost_slot[channel]),
+        .o_cluster_busy(cluster_busy[channel])
     );
 
     assign discard_lost[channel] = discard && (arb_rec.channel == CHAN_W'(FIRST_CHANNEL + channel));
@@ -195,6 +212,7 @@ module tw_group #(
       .i_count       (count16),
       .i_head_valid  (head_valid),
       .i_head        (head),
+      .i_head_ready  (head_ready),
       .o_pop         (pop),
       .o_age_drop    (age_drop),
       .i_tot_open    (tot_open),

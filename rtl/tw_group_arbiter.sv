@@ -9,6 +9,7 @@ module tw_group_arbiter #(
     input  logic             [tw_pkg::STAMP_W-1:0]                      i_count,
     input  logic             [       CHANNELS-1:0]                      i_head_valid,
     input  tw_pkg::fe_rec_t  [       CHANNELS-1:0]                      i_head,
+    input  logic             [       CHANNELS-1:0]                      i_head_ready,
     output logic             [       CHANNELS-1:0]                      o_pop,
     output logic             [       CHANNELS-1:0]                      o_age_drop,
     input  logic             [       CHANNELS-1:0]                      i_tot_open,
@@ -148,16 +149,18 @@ module tw_group_arbiter #(
       logic    offset_reached;
       {head_epoch, head_offset} = i_head[ch].stamp;
       offset_reached = offset_not_above(head_offset, offset);
-      aged[ch] = i_head_valid[ch]
+      aged[ch] = i_head_valid[ch] && i_head_ready[ch]
           && !((head_epoch == epoch && offset_reached)
           || (head_epoch == epoch_before && !offset_reached));
     end
   end
 
-  // Every valid head competes, aged or not, so the age check reaches the
-  // pops beside the round robin instead of through it. An aged winner is
-  // dropped like every aged head, and its slot is lost for that cycle.
-  assign request = i_head_valid;
+  // Every valid head that is ready competes, aged or not, so the age check
+  // reaches the pops beside the round robin instead of through it. An aged
+  // winner is dropped like every aged head, and its slot is lost for that
+  // cycle. A head still waiting for its cluster decision neither competes
+  // nor ages out, because the decision must leave with it.
+  assign request = i_head_valid & i_head_ready;
 
   // ROUND ROBIN
   // Channels after the last grant take priority, then the rest from index 0.
@@ -409,14 +412,20 @@ module tw_group_arbiter #(
   a_pop_needs_head :
   assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
 
+  a_pop_needs_ready :
+  assert property (@(posedge i_clk_gated) disable iff (!i_rst_n) (o_pop & ~i_head_ready) == '0);
+
   a_no_forward_of_aged :
   assert property (@(posedge i_clk_gated) disable iff (!i_rst_n)
     (grant & aged) != '0 |=> !o_rec_valid);
 
+  logic [CHANNELS-1:0] age_due;
+
+  assign age_due = age_reached(i_count, i_head);
+
   a_aged_by_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aged == (i_head_valid & age_reached(
-      i_count, i_head
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aged == (i_head_valid & i_head_ready & age_due));
 
   a_rec_held_until_taken :
   assert property (@(posedge i_clk_gated) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@ module tw_arbiter_checker #(
     input logic                            i_rst_n,
     input logic             [CHANNELS-1:0] i_head_valid,
     input tw_pkg::fe_rec_t  [CHANNELS-1:0] i_head,
+    input logic             [CHANNELS-1:0] i_head_ready,
     input logic             [CHANNELS-1:0] o_pop,
     input logic             [CHANNELS-1:0] o_age_drop,
     input logic                            o_rec_valid,
@@ -20,7 +21,7 @@ module tw_arbiter_checker #(
   logic [CHANNELS-1:0] request;
 
   assign out_free = !o_rec_valid || i_rec_ready;
-  assign request  = i_head_valid & ~o_age_drop;
+  assign request  = i_head_valid & i_head_ready & ~o_age_drop;
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
     // Free output cycles in which the channel requested and others won

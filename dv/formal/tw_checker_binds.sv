@@ -17,6 +17,7 @@ bind tw_group_arbiter tw_arbiter_checker #(
     .i_rst_n     (i_rst_n),
     .i_head_valid(i_head_valid),
     .i_head      (i_head),
+    .i_head_ready(i_head_ready),
     .o_pop       (o_pop),
     .o_age_drop  (o_age_drop),
     .o_rec_valid (o_rec_valid),

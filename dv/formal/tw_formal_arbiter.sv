@@ -4,6 +4,7 @@ module tw_formal_arbiter (
     input logic i_rst_n,
     input logic [1:0] i_head_valid,
     input tw_pkg::fe_rec_t [1:0] i_head,
+    input logic [1:0] i_head_ready,
     input logic i_rec_ready
 );
 
@@ -45,6 +46,7 @@ module tw_formal_arbiter (
       .i_count       (count_r),
       .i_head_valid  (i_head_valid),
       .i_head        (i_head),
+      .i_head_ready  (i_head_ready),
       .o_pop         (pop),
       .o_age_drop    (age_drop),
       .i_tot_open    ('0),
@@ -57,14 +59,17 @@ module tw_formal_arbiter (
 
   // FIFO HEAD RULES
   // A head stays until it is popped, and the tracked record is a head of
-  // its channel for one stay only.
+  // its channel for one stay only. A head that waits for its cluster
+  // decision may become ready, and stays ready until it is popped.
   logic [CHANNELS-1:0] head_valid_r;
   fe_rec_t [CHANNELS-1:0] head_r;
+  logic [CHANNELS-1:0] head_ready_r;
   logic [CHANNELS-1:0] pop_r;
 
   always_ff @(posedge i_clk) begin
     head_valid_r <= i_head_valid & {CHANNELS{i_rst_n}};
     head_r <= i_head;
+    head_ready_r <= i_head_ready;
     pop_r <= pop;
   end
 
@@ -112,6 +117,7 @@ module tw_formal_arbiter (
     if (!start_r) begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (head_valid_r[ch] && !pop_r[ch]) assume (i_head_valid[ch] && i_head[ch] == head_r[ch]);
+        if (head_valid_r[ch] && !pop_r[ch] && head_ready_r[ch]) assume (i_head_ready[ch]);
       end
       if (popped_r || lost_r)
         assume (!at_head || (head_valid_r[tracked_channel] && !pop_r[tracked_channel]));
@@ -119,14 +125,15 @@ module tw_formal_arbiter (
   end
 
   // PROPERTIES
-  // A granted record leaves the output once, and round robin pops a
-  // requesting channel in the first or second cycle the output is free.
+  // A granted record leaves the output once, a head that is not ready
+  // stays, and round robin pops a requesting channel in the first or second
+  // cycle the output is free.
   logic [CHANNELS-1:0] request;
   logic out_free;
   logic [CHANNELS-1:0] passed_r;
 
   assign out_free = !rec_valid || i_rec_ready;
-  assign request  = i_head_valid & ~age_drop;
+  assign request  = i_head_valid & i_head_ready & ~age_drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,6 +146,7 @@ module tw_formal_arbiter (
   always_comb begin
     if (!start_r) begin
       a_left_once_if_granted : assert (left_r <= 2'(popped_r));
+      a_waiting_head_stays : assert ((pop & ~i_head_ready) == '0);
       a_not_granted_and_aged : assert (!(popped_r && lost_r));
       a_granted_in_output :
       assert (waiting_r == (rec_valid && rec.channel == CHAN_W'(tracked_channel)

@@ -249,6 +249,7 @@ module tw_formal_events #(
   logic [CHANNELS-1:0][1:0] wr_valid;
   fe_rec_t [CHANNELS-1:0][1:0] wr_rec;
   logic [CHANNELS-1:0][LOST_INC_W-1:0] fifo_drop;
+  logic [CHANNELS-1:0] drop_wait;
 
   assign wr_valid[0] = u_group.g_channel[0].u_channel.rec_valid;
   assign wr_valid[1] = u_group.g_channel[1].u_channel.rec_valid;
@@ -256,6 +257,8 @@ module tw_formal_events #(
   assign wr_rec[1] = u_group.g_channel[1].u_channel.rec;
   assign fifo_drop[0] = u_group.g_channel[0].u_channel.fifo_drop;
   assign fifo_drop[1] = u_group.g_channel[1].u_channel.fifo_drop;
+  assign drop_wait[0] = u_group.g_channel[0].u_channel.drop_wait;
+  assign drop_wait[1] = u_group.g_channel[1].u_channel.drop_wait;
 
   // TRACKED HIT AND EVENT
   // A hit is named by its channel, stamp and edge type, and an event by its
@@ -476,8 +479,8 @@ module tw_formal_events #(
 
   // ENVIRONMENT
   // Records are written as in the frames proofs: within FE_LATENCY cycles of
-  // their stamp, in stamp order per FIFO, with zero codes and no open pulse,
-  // and the tracked hit at most once.
+  // their stamp, in stamp order per FIFO, with zero codes, no open pulse and
+  // no wait for a cluster decision, and the tracked hit at most once.
   logic [CHANNELS-1:0][1:0] write_ok;
   logic [CHANNELS-1:0] in_order;
   stamp_t [CHANNELS-1:0] last_stamp_r;
@@ -509,7 +512,8 @@ module tw_formal_events #(
             && count16 - wr_rec[ch][port].stamp <= stamp_t'(FE_LATENCY)
             && wr_rec[ch][port].code == '0 && wr_rec[ch][port].tot_cycles == '0
             && wr_rec[ch][port].trail_code == '0 && !wr_rec[ch][port].enc_err
-            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL);
+            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL
+            && !wr_rec[ch][port].cluster);
       end
     end
   end
@@ -581,6 +585,7 @@ module tw_formal_events #(
     end
     if (!start_r) begin
       assume (write_ok == '1);
+      assume (drop_wait == '0);
       assume (in_order == '1);
       assume (u_group.tot_open == '0);
       assume (write_match != 2'b11);

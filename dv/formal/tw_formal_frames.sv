@@ -136,6 +136,7 @@ module tw_formal_frames #(
   logic [CHANNELS-1:0][1:0] wr_valid;
   fe_rec_t [CHANNELS-1:0][1:0] wr_rec;
   logic [CHANNELS-1:0][LOST_INC_W-1:0] fifo_drop;
+  logic [CHANNELS-1:0] drop_wait;
 
   assign wr_valid[0] = u_group.g_channel[0].u_channel.rec_valid;
   assign wr_valid[1] = u_group.g_channel[1].u_channel.rec_valid;
@@ -143,6 +144,8 @@ module tw_formal_frames #(
   assign wr_rec[1] = u_group.g_channel[1].u_channel.rec;
   assign fifo_drop[0] = u_group.g_channel[0].u_channel.fifo_drop;
   assign fifo_drop[1] = u_group.g_channel[1].u_channel.fifo_drop;
+  assign drop_wait[0] = u_group.g_channel[0].u_channel.drop_wait;
+  assign drop_wait[1] = u_group.g_channel[1].u_channel.drop_wait;
 
   // TRACKED HIT
   // A hit is named by its channel, stamp and edge type, which hold their
@@ -293,6 +296,7 @@ module tw_formal_frames #(
   // The tracked hit is written once at most.
   // Codes, TOT widths and table entries only travel with a hit, so they are
   // held at zero to keep the solver's load down.
+  // Clustering is off, so no record waits for a cluster decision.
   logic [CHANNELS-1:0][1:0] write_ok;
   logic [CHANNELS-1:0] in_order;
   stamp_t [CHANNELS-1:0] last_stamp_r;
@@ -325,7 +329,8 @@ module tw_formal_frames #(
             && count16 - wr_rec[ch][port].stamp <= stamp_t'(FE_LATENCY)
             && wr_rec[ch][port].code == '0 && wr_rec[ch][port].tot_cycles == '0
             && wr_rec[ch][port].trail_code == '0 && !wr_rec[ch][port].enc_err
-            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL);
+            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL
+            && !wr_rec[ch][port].cluster);
       end
     end
   end
@@ -335,6 +340,7 @@ module tw_formal_frames #(
     assume (i_step != '0 && (STEP_W + 1)'(count_r[STEP_W-1:0]) + i_step <= (STEP_W + 1)'(INDEX_STEP));
     if (!start_r) begin
       assume (write_ok == '1);
+      assume (drop_wait == '0);
       assume (in_order == '1);
       assume (u_group.tot_open == '0);
       assume (write_match != 2'b11);
