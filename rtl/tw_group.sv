@@ -7,51 +7,61 @@ module tw_group #(
     parameter int INDEX_STEP = tw_pkg::INDEX_STEP,
     parameter int INDEX_SLOTS = tw_pkg::INDEX_SLOTS
 ) (
-    input  logic                                                            i_clk,
-    input  logic                                                            i_rst_n,
-    input  logic                                                            i_test_mode,
-    input  logic              [    tw_pkg::COUNT_W-1:0]                     i_count,
-    input  logic              [  CHANNELS*NUM_TAPS-1:0]                     i_snapshot,
-    input  logic              [           CHANNELS-1:0]                     i_activity,
+    input  logic                                                              i_clk,
+    input  logic                                                              i_rst_n,
+    input  logic                                                              i_test_mode,
+    input  logic                [    tw_pkg::COUNT_W-1:0]                     i_count,
+    input  logic                [  CHANNELS*NUM_TAPS-1:0]                     i_snapshot,
+    input  logic                [           CHANNELS-1:0]                     i_activity,
     // active configuration, shared fields and channel enables
-    input  tw_pkg::fe_cfg_t                                                 i_fe_cfg,
-    input  logic              [           CHANNELS-1:0]                     i_ch_en,
-    input  logic                                                            i_idle_gate,
-    input  logic              [     tw_pkg::IDLE_W-1:0]                     i_idle_cycles,
+    input  tw_pkg::fe_cfg_t                                                   i_fe_cfg,
+    input  logic                [           CHANNELS-1:0]                     i_ch_en,
+    input  logic                                                              i_idle_gate,
+    input  logic                [     tw_pkg::IDLE_W-1:0]                     i_idle_cycles,
     // table store
-    output tw_pkg::tbl_req_t                                                o_tbl_req,
-    input  tw_pkg::tbl_rsp_t                                                i_tbl_rsp,
+    output tw_pkg::tbl_req_t                                                  o_tbl_req,
+    input  tw_pkg::tbl_rsp_t                                                  i_tbl_rsp,
     // merger
-    output logic                                                            o_word_valid,
-    output tw_pkg::grp_word_t                                               o_word,
-    input  logic                                                            i_word_ready,
+    output logic                                                              o_word_valid,
+    output tw_pkg::grp_word_t                                                 o_word,
+    input  logic                                                              i_word_ready,
     // readout queue and readout mode
-    input  logic                                                            i_item_valid,
-    input  tw_pkg::item_t                                                   i_item,
-    output logic                                                            o_item_pop,
-    input  logic                                                            i_stale_valid,
-    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_stale_stamp,
-    input  logic                                                            i_window_valid,
-    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_window_start,
-    input  logic              [tw_pkg::BUF_STAMP_W-1:0]                     i_window_stop,
-    input  tw_pkg::readout_e                                                i_readout,
-    input  logic              [    tw_pkg::STAMP_W-1:0]                     i_switch_stamp,
-    input  logic                                                            i_switch_recent,
+    input  logic                                                              i_item_valid,
+    input  tw_pkg::item_t                                                     i_item,
+    output logic                                                              o_item_pop,
+    input  logic                                                              i_stale_valid,
+    input  logic                [tw_pkg::BUF_STAMP_W-1:0]                     i_stale_stamp,
+    input  logic                                                              i_window_valid,
+    input  logic                [tw_pkg::BUF_STAMP_W-1:0]                     i_window_start,
+    input  logic                [tw_pkg::BUF_STAMP_W-1:0]                     i_window_stop,
+    input  tw_pkg::readout_e                                                  i_readout,
+    input  logic                [    tw_pkg::STAMP_W-1:0]                     i_switch_stamp,
+    input  logic                                                              i_switch_recent,
     // status
-    output logic              [           CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
-    output logic              [           CHANNELS-1:0]                     o_enc_err,
-    output logic              [           CHANNELS-1:0]                     o_gated,
+    output logic                [           CHANNELS-1:0][tw_pkg::LOST_W-1:0] o_lost_inc,
+    output logic                [           CHANNELS-1:0]                     o_enc_err,
+    output logic                [           CHANNELS-1:0]                     o_gated,
     // code-density engine
-    output logic                                                            o_snoop_valid,
-    output logic              [     tw_pkg::CHAN_W-1:0]                     o_snoop_channel,
-    output logic              [     tw_pkg::CODE_W-1:0]                     o_snoop_code,
-    output tw_pkg::res_e                                                    o_snoop_res,
+    output logic                                                              o_snoop_valid,
+    output logic                [     tw_pkg::CHAN_W-1:0]                     o_snoop_channel,
+    output logic                [     tw_pkg::CODE_W-1:0]                     o_snoop_code,
+    output tw_pkg::res_e                                                      o_snoop_res,
     // coincidence trigger
-    input  logic                                                            i_coinc_on,
-    output tw_pkg::lead_flags_t [           CHANNELS-1:0]                     o_lead
+    input  logic                                                              i_coinc_on,
+    output tw_pkg::lead_flags_t [           CHANNELS-1:0]                     o_lead,
+    // clustering, the step's setting and the counts
+    input  logic                [                    2:0]                     i_cluster_window,
+    input  logic                [           CHANNELS-1:0]                     i_cluster_breaks,
+    input  logic                                                              i_cluster_cut,
+    output logic                [                    2:0]                     o_cluster_formed,
+    output logic                [                    2:0]                     o_cluster_missed
 );
 
   import tw_pkg::*;
+
+  // Loss reports to the slots: the channels' matchers, the arbiter's age
+  // drops and the discard at the full buffer
+  localparam int LOST_PORTS = 2 * CHANNELS + 1;
 
   logic [STAMP_W-1:0] count16;
 
@@ -64,6 +74,7 @@ module tw_group #(
   logic [CHANNELS-1:0] tot_open;
   logic [CHANNELS-1:0][STAMP_W-1:0] tot_stamp;
   lead_flags_t [CHANNELS-1:0] lead;
+  logic [CHANNELS-1:0] lead_cluster;
 
   logic arb_valid;
   arb_rec_t arb_rec;
@@ -78,6 +89,25 @@ module tw_group #(
   conv_hit_t hit;
   logic [STAMP_W-1:0] lookup_oldest;
   logic lookup_busy;
+
+  logic [CLUSTER_SLOTS-1:0] alloc_valid;
+  cluster_alloc_t [CLUSTER_SLOTS-1:0] alloc;
+  logic [CLUSTER_SLOTS-1:0] slot_free;
+  logic [CHANNELS-1:0] dec_valid;
+  cluster_dec_t [CHANNELS-1:0] dec;
+  logic [CHANNELS-1:0] match_lost_valid;
+  logic [CHANNELS-1:0][SLOT_W-1:0] match_lost_slot;
+  logic [CHANNELS-1:0] cluster_busy;
+  logic [LOST_PORTS-1:0] lost_valid;
+  logic [LOST_PORTS-1:0][SLOT_W-1:0] lost_slot;
+  logic finder_busy;
+  logic acc_valid;
+  conv_hit_t acc_hit;
+  logic [2:0] held;
+  logic acc_block;
+  logic acc_oldest_valid;
+  logic [STAMP_W-1:0] acc_oldest;
+  logic acc_busy;
 
   logic [STAMP_W-1:0] oldest_nxt;
   logic [STAMP_W-1:0] oldest_r;
@@ -107,7 +137,8 @@ module tw_group #(
   logic group_busy;
   logic buf_write_busy;
 
-  assign group_busy = (head_valid != '0) || arb_valid || lookup_busy || hit_valid || buf_write_busy;
+  assign group_busy = (head_valid != '0) || arb_valid || lookup_busy || hit_valid || buf_write_busy
+      || finder_busy || acc_busy || (cluster_busy != '0);
 
   tw_power_ctrl #(
       .CHANNELS(CHANNELS)
@@ -130,15 +161,6 @@ module tw_group #(
   );
 
   // CHANNELS
-  // No cluster decision reaches the channels yet, so their cluster outputs
-  // are left unread.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [CHANNELS-1:0] lead_cluster;
-  logic [CHANNELS-1:0] match_lost_valid;
-  logic [CHANNELS-1:0][SLOT_W-1:0] match_lost_slot;
-  logic [CHANNELS-1:0] cluster_busy;
-  // verilator lint_on UNUSEDSIGNAL
-
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     tw_channel #(
         .NUM_TAPS(NUM_TAPS)
@@ -161,8 +183,8 @@ module tw_group #(
         .o_front_busy  (front_busy[channel]),
         .o_lead        (lead[channel]),
         .o_lead_cluster(lead_cluster[channel]),
-        .i_dec_valid   (1'b0),
-        .i_dec         ('0),
+        .i_dec_valid   (dec_valid[channel]),
+        .i_dec         (dec[channel]),
         .o_lost_valid  (match_lost_valid[channel]),
         .o_lost_slot   (match_lost_slot[channel]),
         .o_cluster_busy(cluster_busy[channel])
@@ -174,14 +196,27 @@ module tw_group #(
   end
 
   // LEADING-EDGE FLAGS
-  // The flags load only while the source takes coincidences, and once more
-  // to clear. One gate holds them all, where synthesis would put three
-  // gates on the free clock.
+  // A channel's flags load while the source takes coincidences or while its
+  // own snapshot had clustering on, and once more to clear. One gate holds
+  // them all, where synthesis would put three gates on the free clock. The
+  // cluster bit and the coincidence bit say whom the flags were loaded for.
   lead_flags_t [CHANNELS-1:0] lead_r;
+  logic [CHANNELS-1:0] cluster_r;
+  logic coinc_taken_r;
+  logic [CHANNELS-1:0] cluster_flag;
+  lead_flags_t [CHANNELS-1:0] lead_taken;
+  lead_flags_t [CHANNELS-1:0] finder_flags;
   logic lead_clk;
   logic lead_load;
 
-  assign lead_load = (i_coinc_on && (lead != '0)) || (lead_r != '0);
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      cluster_flag[channel] = lead_cluster[channel] && (lead[channel] != '0);
+      lead_taken[channel]   = (i_coinc_on || lead_cluster[channel]) ? lead[channel] : '0;
+    end
+  end
+
+  assign lead_load = (i_coinc_on && (lead != '0)) || (cluster_flag != '0) || (lead_r != '0);
 
   tw_clock_gate u_lead_gate (
       .i_clk      (i_clk),
@@ -194,12 +229,43 @@ module tw_group #(
   always_ff @(posedge lead_clk) begin
     if (!i_rst_n) begin
       lead_r <= '0;
+      cluster_r <= '0;
+      coinc_taken_r <= 1'b0;
     end else if (lead_load) begin
-      lead_r <= i_coinc_on ? lead : '0;
+      lead_r <= lead_taken;
+      cluster_r <= cluster_flag;
+      coinc_taken_r <= i_coinc_on;
     end
   end
 
-  assign o_lead = lead_r;
+  assign o_lead = coinc_taken_r ? lead_r : '0;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      finder_flags[channel] = cluster_r[channel] ? lead_r[channel] : '0;
+    end
+  end
+
+  // CLUSTER FINDER
+  tw_cluster_finder #(
+      .CHANNELS(CHANNELS)
+  ) u_finder (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_mode  (i_test_mode),
+      .i_flags      (finder_flags),
+      .i_window     (i_cluster_window),
+      .i_breaks     (i_cluster_breaks),
+      .i_cut        (i_cluster_cut),
+      .i_slot_free  (slot_free),
+      .o_alloc_valid(alloc_valid),
+      .o_alloc      (alloc),
+      .o_dec_valid  (dec_valid),
+      .o_dec        (dec),
+      .o_formed     (o_cluster_formed),
+      .o_missed     (o_cluster_missed),
+      .o_busy       (finder_busy)
+  );
 
   // ARBITER
   tw_group_arbiter #(
@@ -211,8 +277,8 @@ module tw_group #(
       .i_rst_n       (i_rst_n),
       .i_count       (count16),
       .i_head_valid  (head_valid),
-      .i_head        (head),
       .i_head_ready  (head_ready),
+      .i_head        (head),
       .o_pop         (pop),
       .o_age_drop    (age_drop),
       .i_tot_open    (tot_open),
@@ -271,7 +337,7 @@ module tw_group #(
       .i_rec_valid    (arb_valid && !discard),
       .i_rec          (arb_rec),
       .o_rec_ready    (lookup_ready),
-      .i_buf_ready    (buf_ready),
+      .i_buf_ready    (buf_ready && !acc_block),
       .o_req          (o_tbl_req),
       .i_rsp          (i_tbl_rsp),
       .o_hit_valid    (hit_valid),
@@ -284,11 +350,59 @@ module tw_group #(
       .o_snoop_res    (o_snoop_res)
   );
 
+  // MEMBER LOSSES
+  // A member record that a matcher drops, that ages out at the arbiter or
+  // that is discarded at the full buffer is reported to its slot.
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      lost_valid[channel] = match_lost_valid[channel];
+      lost_slot[channel] = match_lost_slot[channel];
+      lost_valid[CHANNELS+channel] = age_drop[channel] && head[channel].cluster
+          && head[channel].dec.member;
+      lost_slot[CHANNELS+channel] = head[channel].dec.slot;
+    end
+    lost_valid[2*CHANNELS] = discard && arb_rec.rec.cluster && arb_rec.rec.dec.member;
+    lost_slot[2*CHANNELS]  = arb_rec.rec.dec.slot;
+  end
+
+  // CLUSTER ACCUMULATOR
+  tw_cluster_accumulator #(
+      .LOST_PORTS(LOST_PORTS)
+  ) u_accumulator (
+      .i_clk         (group_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc_valid (alloc_valid),
+      .i_alloc       (alloc),
+      .i_hit_valid   (hit_valid),
+      .i_hit         (hit),
+      .i_lost_valid  (lost_valid),
+      .i_lost_slot   (lost_slot),
+      .o_hit_valid   (acc_valid),
+      .o_hit         (acc_hit),
+      .o_slot_free   (slot_free),
+      .o_held        (held),
+      .o_block       (acc_block),
+      .o_oldest_valid(acc_oldest_valid),
+      .o_oldest_stamp(acc_oldest),
+      .o_busy        (acc_busy)
+  );
+
   // SPAN COMPLETION
-  // Both inputs are stamps, so a value a cycle old stays conservative.
+  // Every input is a stamp, so a value a cycle old stays conservative. The
+  // three terms are compared in pairs side by side.
+  logic lookup_before_arb;
+  logic acc_before_arb;
+  logic acc_before_lookup;
+
+  assign lookup_before_arb = lookup_busy && stamp_older(lookup_oldest, arb_oldest);
+  assign acc_before_arb = acc_oldest_valid && stamp_older(acc_oldest, arb_oldest);
+  assign acc_before_lookup = !lookup_busy || stamp_older(acc_oldest, lookup_oldest);
+
   always_comb begin
     oldest_nxt = arb_oldest;
-    if (lookup_busy && stamp_older(lookup_oldest, arb_oldest)) begin
+    if (acc_before_arb && acc_before_lookup) begin
+      oldest_nxt = acc_oldest;
+    end else if (lookup_before_arb) begin
       oldest_nxt = lookup_oldest;
     end
   end
@@ -321,11 +435,11 @@ module tw_group #(
       .i_rst_n       (i_rst_n),
       .i_test_mode   (i_test_mode),
       .i_count       (i_count),
-      .i_hit_valid   (hit_valid),
-      .i_hit         (hit),
+      .i_hit_valid   (acc_valid),
+      .i_hit         (acc_hit),
       .o_ready       (buf_ready),
       .o_write_busy  (buf_write_busy),
-      .i_held        ('0),
+      .i_held        (held),
       .i_oldest_stamp(oldest_r),
       .o_word_valid  (o_word_valid),
       .o_word        (buffer_word),
@@ -344,9 +458,15 @@ module tw_group #(
 
   // ASSERTIONS
   a_lead_only_when_on :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lead_r != '0) |-> $past(i_coinc_on));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lead != '0) |-> $past(i_coinc_on));
   a_lead_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lead_r != '0) |-> $past(lead != '0));
+  a_finder_flags_clustered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (finder_flags != '0) |-> $past(
+      cluster_flag != '0
+  ));
+  a_member_drop_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (age_drop & ~head_ready) == '0);
   a_discard_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !lookup_ready);
   a_stamp_count_behind :

@@ -220,6 +220,11 @@ module tw_tdc #(
   logic [NUM_GROUPS-1:0][CHAN_W-1:0] snoop_channel;
   logic [NUM_GROUPS-1:0][CODE_W-1:0] snoop_code;
   res_e [NUM_GROUPS-1:0] snoop_res;
+  // The cluster counts have no register to go to yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_GROUPS-1:0][2:0] cluster_formed;
+  logic [NUM_GROUPS-1:0][2:0] cluster_missed;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int FIRST = group * GROUP_SIZE;
@@ -229,41 +234,46 @@ module tw_tdc #(
         .CHANNELS     (GROUP_SIZE),
         .FIRST_CHANNEL(FIRST)
     ) u_group (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_test_mode    (i_test_mode),
-        .i_count        (count),
-        .i_snapshot     (i_tdl_snapshot[FIRST*NUM_TAPS+:GROUP_SIZE*NUM_TAPS]),
-        .i_activity     (i_tdl_activity[FIRST+:GROUP_SIZE]),
-        .i_fe_cfg       (fe_cfg),
-        .i_ch_en        (cfg.ch_en[FIRST+:GROUP_SIZE]),
-        .i_idle_gate    (cfg.idle_gate),
-        .i_idle_cycles  (cfg.idle_cycles),
-        .o_tbl_req      (tbl_req[group]),
-        .i_tbl_rsp      (tbl_rsp[group]),
-        .o_word_valid   (grp_valid[group]),
-        .o_word         (grp_word[group]),
-        .i_word_ready   (grp_ready[group]),
-        .i_item_valid   (item_valid[group]),
-        .i_item         (item[group]),
-        .o_item_pop     (item_pop[group]),
-        .i_stale_valid  (stale_valid[group]),
-        .i_stale_stamp  (stale_stamp),
-        .i_window_valid (window_valid),
-        .i_window_start (window_start),
-        .i_window_stop  (window_stop),
-        .i_readout      (record_readout),
-        .i_switch_stamp (switch_stamp),
-        .i_switch_recent(switch_recent),
-        .o_lost_inc     (group_lost[FIRST+:GROUP_SIZE]),
-        .o_enc_err      (enc_err[FIRST+:GROUP_SIZE]),
-        .o_gated        (gated[FIRST+:GROUP_SIZE]),
-        .o_snoop_valid  (snoop_valid[group]),
-        .o_snoop_channel(snoop_channel[group]),
-        .o_snoop_code   (snoop_code[group]),
-        .o_snoop_res    (snoop_res[group]),
-        .i_coinc_on     (coinc_on),
-        .o_lead         (lead[FIRST+:GROUP_SIZE])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_test_mode     (i_test_mode),
+        .i_count         (count),
+        .i_snapshot      (i_tdl_snapshot[FIRST*NUM_TAPS+:GROUP_SIZE*NUM_TAPS]),
+        .i_activity      (i_tdl_activity[FIRST+:GROUP_SIZE]),
+        .i_fe_cfg        (fe_cfg),
+        .i_ch_en         (cfg.ch_en[FIRST+:GROUP_SIZE]),
+        .i_idle_gate     (cfg.idle_gate),
+        .i_idle_cycles   (cfg.idle_cycles),
+        .o_tbl_req       (tbl_req[group]),
+        .i_tbl_rsp       (tbl_rsp[group]),
+        .o_word_valid    (grp_valid[group]),
+        .o_word          (grp_word[group]),
+        .i_word_ready    (grp_ready[group]),
+        .i_item_valid    (item_valid[group]),
+        .i_item          (item[group]),
+        .o_item_pop      (item_pop[group]),
+        .i_stale_valid   (stale_valid[group]),
+        .i_stale_stamp   (stale_stamp),
+        .i_window_valid  (window_valid),
+        .i_window_start  (window_start),
+        .i_window_stop   (window_stop),
+        .i_readout       (record_readout),
+        .i_switch_stamp  (switch_stamp),
+        .i_switch_recent (switch_recent),
+        .o_lost_inc      (group_lost[FIRST+:GROUP_SIZE]),
+        .o_enc_err       (enc_err[FIRST+:GROUP_SIZE]),
+        .o_gated         (gated[FIRST+:GROUP_SIZE]),
+        .o_snoop_valid   (snoop_valid[group]),
+        .o_snoop_channel (snoop_channel[group]),
+        .o_snoop_code    (snoop_code[group]),
+        .o_snoop_res     (snoop_res[group]),
+        .i_coinc_on      (coinc_on),
+        .o_lead          (lead[FIRST+:GROUP_SIZE]),
+        .i_cluster_window('0),
+        .i_cluster_breaks('0),
+        .i_cluster_cut   (1'b0),
+        .o_cluster_formed(cluster_formed[group]),
+        .o_cluster_missed(cluster_missed[group])
     );
   end
 
