@@ -105,19 +105,21 @@ module tw_cluster_accumulator #(
   // MEMBER UPDATE
   // One datapath serves the slot named by the member's decision. It reads
   // the slot registers and writes them back in the same cycle, so members
-  // of one slot may follow each other back to back.
-  logic                               member_in;
-  logic                               pass_in;
-  logic       [            SLOTS-1:0] member_slot;
-  logic       [           SLOT_W-1:0] slot_in;
-  member_t                            incoming;
-  logic                               first_member;
-  logic                               take_time;
-  logic                               take_stamp;
-  logic       [     GROUP_CHAN_W-1:0] offset;
-  logic       [      MEMBERS_MAX-1:0] mask_next;
-  hit_flags_t                         flags_next;
-  logic       [CLUSTER_ACC_SUM_W-1:0] sum_next;
+  // of one slot may follow each other back to back. Each slot has an adder
+  // of its own for the width sum, because the slot select in front of one
+  // shared adder put the sum past the period.
+  logic                                                 member_in;
+  logic                                                 pass_in;
+  logic       [       SLOTS-1:0]                        member_slot;
+  logic       [      SLOT_W-1:0]                        slot_in;
+  member_t                                              incoming;
+  logic                                                 first_member;
+  logic                                                 take_time;
+  logic                                                 take_stamp;
+  logic       [GROUP_CHAN_W-1:0]                        offset;
+  logic       [ MEMBERS_MAX-1:0]                        mask_next;
+  hit_flags_t                                           flags_next;
+  logic       [       SLOTS-1:0][CLUSTER_ACC_SUM_W-1:0] sum_next;
 
   assign member_in = i_hit_valid && i_hit.dec.member;
   assign pass_in   = i_hit_valid && !i_hit.dec.member;
@@ -142,7 +144,11 @@ module tw_cluster_accumulator #(
   assign offset = incoming.channel - alloc_r[slot_in].first;
   assign mask_next = mask_r[slot_in] | (MEMBERS_MAX'(1) << offset);
   assign flags_next = flags_r[slot_in] | i_hit.flags;
-  assign sum_next = sum_r[slot_in] + CLUSTER_ACC_SUM_W'(i_hit.width);
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      sum_next[slot] = sum_r[slot] + CLUSTER_ACC_SUM_W'(i_hit.width);
+    end
+  end
 
   // SLOT REGISTERS
   // A slot loads on its allocation, a member, a loss report or its release.
@@ -190,7 +196,7 @@ module tw_cluster_accumulator #(
         sum_r[slot]   <= '0;
       end else if (member_slot[slot]) begin
         flags_r[slot] <= flags_next;
-        sum_r[slot]   <= sum_next;
+        sum_r[slot]   <= sum_next[slot];
       end
       if (member_slot[slot] && take_time) begin
         by_time_r[slot] <= incoming;
