@@ -173,41 +173,46 @@ module tw_formal_events #(
       .INDEX_STEP   (INDEX_STEP),
       .INDEX_SLOTS  (INDEX_SLOTS)
   ) u_group (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_test_mode    (1'b0),
-      .i_count        (count_r),
-      .i_snapshot     ('0),
-      .i_activity     ('0),
-      .i_fe_cfg       (fe_cfg),
-      .i_ch_en        ('1),
-      .i_idle_gate    (1'b0),
-      .i_idle_cycles  ('0),
-      .o_tbl_req      (),
-      .i_tbl_rsp      ('0),
-      .o_word_valid   (grp_valid),
-      .o_word         (grp_word),
-      .i_word_ready   (grp_ready),
-      .i_item_valid   (item_valid_r[0]),
-      .i_item         (item_r[0]),
-      .o_item_pop     (item_pop[0]),
-      .i_stale_valid  (stale_valid_r),
-      .i_stale_stamp  (stale_stamp_r),
-      .i_window_valid (window_valid_r),
-      .i_window_start (window_start_r),
-      .i_window_stop  (window_stop_r),
-      .i_readout      (READOUT_TRIGGERED),
-      .i_switch_stamp ('0),
-      .i_switch_recent(1'b1),
-      .o_lost_inc     (lost_inc),
-      .o_enc_err      (),
-      .o_gated        (),
-      .o_snoop_valid  (),
-      .o_snoop_channel(),
-      .o_snoop_code   (),
-      .o_snoop_res    (),
-      .i_coinc_on     (1'b0),
-      .o_lead         ()
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_test_mode     (1'b0),
+      .i_count         (count_r),
+      .i_snapshot      ('0),
+      .i_activity      ('0),
+      .i_fe_cfg        (fe_cfg),
+      .i_ch_en         ('1),
+      .i_idle_gate     (1'b0),
+      .i_idle_cycles   ('0),
+      .o_tbl_req       (),
+      .i_tbl_rsp       ('0),
+      .o_word_valid    (grp_valid),
+      .o_word          (grp_word),
+      .i_word_ready    (grp_ready),
+      .i_item_valid    (item_valid_r[0]),
+      .i_item          (item_r[0]),
+      .o_item_pop      (item_pop[0]),
+      .i_stale_valid   (stale_valid_r),
+      .i_stale_stamp   (stale_stamp_r),
+      .i_window_valid  (window_valid_r),
+      .i_window_start  (window_start_r),
+      .i_window_stop   (window_stop_r),
+      .i_readout       (READOUT_TRIGGERED),
+      .i_switch_stamp  ('0),
+      .i_switch_recent (1'b1),
+      .o_lost_inc      (lost_inc),
+      .o_enc_err       (),
+      .o_gated         (),
+      .o_snoop_valid   (),
+      .o_snoop_channel (),
+      .o_snoop_code    (),
+      .o_snoop_res     (),
+      .i_coinc_on      (1'b0),
+      .o_lead          (),
+      .i_cluster_window('0),
+      .i_cluster_breaks('0),
+      .i_cluster_cut   (1'b0),
+      .o_cluster_formed(),
+      .o_cluster_missed()
   );
 
   // The group holds no more windows than the queue holds items, and its
@@ -249,6 +254,7 @@ module tw_formal_events #(
   logic [CHANNELS-1:0][1:0] wr_valid;
   fe_rec_t [CHANNELS-1:0][1:0] wr_rec;
   logic [CHANNELS-1:0][LOST_INC_W-1:0] fifo_drop;
+  logic [CHANNELS-1:0] drop_wait;
 
   assign wr_valid[0] = u_group.g_channel[0].u_channel.rec_valid;
   assign wr_valid[1] = u_group.g_channel[1].u_channel.rec_valid;
@@ -256,6 +262,8 @@ module tw_formal_events #(
   assign wr_rec[1] = u_group.g_channel[1].u_channel.rec;
   assign fifo_drop[0] = u_group.g_channel[0].u_channel.fifo_drop;
   assign fifo_drop[1] = u_group.g_channel[1].u_channel.fifo_drop;
+  assign drop_wait[0] = u_group.g_channel[0].u_channel.drop_wait;
+  assign drop_wait[1] = u_group.g_channel[1].u_channel.drop_wait;
 
   // TRACKED HIT AND EVENT
   // A hit is named by its channel, stamp and edge type, and an event by its
@@ -476,8 +484,8 @@ module tw_formal_events #(
 
   // ENVIRONMENT
   // Records are written as in the frames proofs: within FE_LATENCY cycles of
-  // their stamp, in stamp order per FIFO, with zero codes and no open pulse,
-  // and the tracked hit at most once.
+  // their stamp, in stamp order per FIFO, with zero codes, no open pulse and
+  // no wait for a cluster decision, and the tracked hit at most once.
   logic [CHANNELS-1:0][1:0] write_ok;
   logic [CHANNELS-1:0] in_order;
   stamp_t [CHANNELS-1:0] last_stamp_r;
@@ -509,7 +517,8 @@ module tw_formal_events #(
             && count16 - wr_rec[ch][port].stamp <= stamp_t'(FE_LATENCY)
             && wr_rec[ch][port].code == '0 && wr_rec[ch][port].tot_cycles == '0
             && wr_rec[ch][port].trail_code == '0 && !wr_rec[ch][port].enc_err
-            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL);
+            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL
+            && !wr_rec[ch][port].cluster);
       end
     end
   end
@@ -581,6 +590,7 @@ module tw_formal_events #(
     end
     if (!start_r) begin
       assume (write_ok == '1);
+      assume (drop_wait == '0);
       assume (in_order == '1);
       assume (u_group.tot_open == '0);
       assume (write_match != 2'b11);

@@ -66,39 +66,44 @@ module tw_formal_frames #(
       .INDEX_STEP   (INDEX_STEP),
       .INDEX_SLOTS  (INDEX_SLOTS)
   ) u_group (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_test_mode    (1'b0),
-      .i_count        (count_r),
-      .i_snapshot     ('0),
-      .i_activity     ('0),
-      .i_fe_cfg       (fe_cfg),
-      .i_ch_en        ('1),
-      .i_idle_gate    (1'b0),
-      .i_idle_cycles  ('0),
-      .o_tbl_req      (),
-      .i_tbl_rsp      ('0),
-      .o_word_valid   (grp_valid),
-      .o_word         (grp_word),
-      .i_word_ready   (grp_ready),
-      .i_item_valid   (1'b0),
-      .i_item         ('0),
-      .o_item_pop     (),
-      .i_stale_valid  (1'b0),
-      .i_stale_stamp  ('0),
-      .i_window_valid (1'b0),
-      .i_window_start ('0),
-      .i_window_stop  ('0),
-      .i_readout      (READOUT_TRIGGERLESS),
-      .i_switch_stamp ('0),
-      .i_switch_recent(1'b0),
-      .o_lost_inc     (lost_inc),
-      .o_enc_err      (),
-      .o_gated        (),
-      .o_snoop_valid  (),
-      .o_snoop_channel(),
-      .o_snoop_code   (),
-      .o_snoop_res    ()
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_test_mode     (1'b0),
+      .i_count         (count_r),
+      .i_snapshot      ('0),
+      .i_activity      ('0),
+      .i_fe_cfg        (fe_cfg),
+      .i_ch_en         ('1),
+      .i_idle_gate     (1'b0),
+      .i_idle_cycles   ('0),
+      .o_tbl_req       (),
+      .i_tbl_rsp       ('0),
+      .o_word_valid    (grp_valid),
+      .o_word          (grp_word),
+      .i_word_ready    (grp_ready),
+      .i_item_valid    (1'b0),
+      .i_item          ('0),
+      .o_item_pop      (),
+      .i_stale_valid   (1'b0),
+      .i_stale_stamp   ('0),
+      .i_window_valid  (1'b0),
+      .i_window_start  ('0),
+      .i_window_stop   ('0),
+      .i_readout       (READOUT_TRIGGERLESS),
+      .i_switch_stamp  ('0),
+      .i_switch_recent (1'b0),
+      .o_lost_inc      (lost_inc),
+      .o_enc_err       (),
+      .o_gated         (),
+      .o_snoop_valid   (),
+      .o_snoop_channel (),
+      .o_snoop_code    (),
+      .o_snoop_res     (),
+      .i_cluster_window('0),
+      .i_cluster_breaks('0),
+      .i_cluster_cut   (1'b0),
+      .o_cluster_formed(),
+      .o_cluster_missed()
   );
 
   tw_frame_merger #(
@@ -136,6 +141,7 @@ module tw_formal_frames #(
   logic [CHANNELS-1:0][1:0] wr_valid;
   fe_rec_t [CHANNELS-1:0][1:0] wr_rec;
   logic [CHANNELS-1:0][LOST_INC_W-1:0] fifo_drop;
+  logic [CHANNELS-1:0] drop_wait;
 
   assign wr_valid[0] = u_group.g_channel[0].u_channel.rec_valid;
   assign wr_valid[1] = u_group.g_channel[1].u_channel.rec_valid;
@@ -143,6 +149,8 @@ module tw_formal_frames #(
   assign wr_rec[1] = u_group.g_channel[1].u_channel.rec;
   assign fifo_drop[0] = u_group.g_channel[0].u_channel.fifo_drop;
   assign fifo_drop[1] = u_group.g_channel[1].u_channel.fifo_drop;
+  assign drop_wait[0] = u_group.g_channel[0].u_channel.drop_wait;
+  assign drop_wait[1] = u_group.g_channel[1].u_channel.drop_wait;
 
   // TRACKED HIT
   // A hit is named by its channel, stamp and edge type, which hold their
@@ -293,6 +301,7 @@ module tw_formal_frames #(
   // The tracked hit is written once at most.
   // Codes, TOT widths and table entries only travel with a hit, so they are
   // held at zero to keep the solver's load down.
+  // Clustering is off, so no record waits for a cluster decision.
   logic [CHANNELS-1:0][1:0] write_ok;
   logic [CHANNELS-1:0] in_order;
   stamp_t [CHANNELS-1:0] last_stamp_r;
@@ -325,7 +334,8 @@ module tw_formal_frames #(
             && count16 - wr_rec[ch][port].stamp <= stamp_t'(FE_LATENCY)
             && wr_rec[ch][port].code == '0 && wr_rec[ch][port].tot_cycles == '0
             && wr_rec[ch][port].trail_code == '0 && !wr_rec[ch][port].enc_err
-            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL);
+            && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL
+            && !wr_rec[ch][port].cluster);
       end
     end
   end
@@ -335,6 +345,7 @@ module tw_formal_frames #(
     assume (i_step != '0 && (STEP_W + 1)'(count_r[STEP_W-1:0]) + i_step <= (STEP_W + 1)'(INDEX_STEP));
     if (!start_r) begin
       assume (write_ok == '1);
+      assume (drop_wait == '0);
       assume (in_order == '1);
       assume (u_group.tot_open == '0);
       assume (write_match != 2'b11);
