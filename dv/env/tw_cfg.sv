@@ -21,6 +21,9 @@ class tw_cfg;
   int pair_a[32];
   int pair_b[32];
   bit pair_en[32];
+  bit cluster_en;  // CLUSTER_CTRL.enable
+  int cluster_window;
+  logic [63:0] cluster_break = '0;
 
   function tw_cfg copy();
     tw_cfg other = new();
@@ -45,6 +48,9 @@ class tw_cfg;
     other.pair_a = pair_a;
     other.pair_b = pair_b;
     other.pair_en = pair_en;
+    other.cluster_en = cluster_en;
+    other.cluster_window = cluster_window;
+    other.cluster_break = cluster_break;
     return other;
   endfunction
 endclass

@@ -43,6 +43,18 @@ class tw_exp_hit;
   logic [63:0] got_sent;  // the same as sent
   int walk_c;  // correction the received width called for
 
+  // RECORD AND CLUSTERING
+  bit emitted;  // its record is complete
+  int list_index;  // position in the model's list of hits
+  longint done_seen;  // snapshot that completed the record
+  longint end_cycle;  // TOT: cycle e of the falling edge, or of the overflow
+  longint end_seen;  // TOT: the snapshot that ended the pulse
+  longint lead_seen;  // snapshot cycle s of its leading edge
+  bit cluster_part;  // the leading edge took part in clustering
+  int cluster = -1;  // index of its cluster of two or more edges in the model's list
+  bit absorbed;  // member of a cluster the stream showed formed
+  bit sent_as_hit;  // received as a hit word
+
   function longint frame();
     return cycle / 4096;
   endfunction

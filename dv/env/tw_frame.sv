@@ -6,6 +6,7 @@ class tw_frame;
   logic [19:0] trig_stamp;
   longint unsigned number;
   logic [63:0] hits[$];
+  logic [63:0] clusters[$];  // cluster words
   int hit_count;  // from the trailer
   int lost_count;
   bit lost_sat;

@@ -10,6 +10,8 @@ package tw_model_pkg;
   `include "tw_trigger_event.sv"
   `include "tw_cal_model.sv"
   `include "tw_walk_model.sv"
+  `include "tw_cluster.sv"
+  `include "tw_cluster_model.sv"
   `include "tw_ref_model.sv"
   `include "tw_coinc_model.sv"
   `include "tw_scoreboard.sv"

@@ -56,6 +56,16 @@ class tw_ref_model;
   longint tot_seen[];  // snapshot that showed the open pulse's rising edge
   bit tot_dropping[];  // pulse closed by overflow, its falling edge is dropped
 
+  // CLUSTERING
+  // The cluster finder is built with the first edge that takes part. A
+  // simulator seeds every new object from the random state of the thread
+  // that builds it, so building it earlier would change every random
+  // stimulus drawn after it, also in runs with clustering off.
+  localparam int CLUSTER_LAG = 2;  // cycles e taken this far behind the snapshots
+  tw_cluster_model clusters;
+  local longint record_cycle;  // cycle e and snapshot of the edge or overflow being handled
+  local longint record_seen;
+
   function new(int num_channels);
     this.num_channels = num_channels;
     p0_count = new[num_channels];
@@ -83,6 +93,7 @@ class tw_ref_model;
     trigger_count = 0;
     epoch++;
     walk.reset(epoch);
+    if (clusters != null) clusters.reset(epoch);
     walk_free_from[0] = -1;
     walk_free_from[1] = -1;
     walk_open_event = -1;
@@ -174,6 +185,9 @@ class tw_ref_model;
           2'(written.coinc_source)
         };
       end
+      12'h090: return {25'd0, 3'(written.cluster_window), 3'd0, written.cluster_en};
+      12'h094: return written.cluster_break[31:0];
+      12'h098: return written.cluster_break[63:32];
       default: begin
         if (walk.is_walk_register(addr)) return walk.read_back(addr);
         if (addr >= 12'h200 && addr < 12'h280 && addr[1:0] == 2'd0) begin
@@ -255,6 +269,23 @@ class tw_ref_model;
         next.coinc_window = written.coinc_window;
         next.coinc_holdoff = written.coinc_holdoff;
       end
+      12'h090: begin
+        written.cluster_en = value[0];
+        written.cluster_window = int'(value[6:4]);
+        next = change_at(boundary);
+        next.cluster_en = written.cluster_en;
+        next.cluster_window = written.cluster_window;
+      end
+      12'h094: begin
+        written.cluster_break[31:0] = value;
+        next = change_at(boundary);
+        next.cluster_break[31:0] = value;
+      end
+      12'h098: begin
+        written.cluster_break[63:32] = value;
+        next = change_at(boundary);
+        next.cluster_break[63:32] = value;
+      end
       default: begin
         if (walk.is_walk_register(addr)) walk.write_accepted(addr, data, strb, done_count);
         if (addr >= 12'h200 && addr < 12'h280 && addr[1:0] == 2'd0) begin
@@ -322,6 +353,13 @@ class tw_ref_model;
   local function void emit(tw_exp_hit hit);
     hit.epoch = epoch;
     hit.raw   = 1'b1;  // no table is valid before the code-density engine swaps one in
+    hit.emitted = 1'b1;
+    hit.list_index = hits.size();
+    hit.done_seen = record_seen;
+    if (hit.edge_type == 2) begin
+      hit.end_cycle = record_cycle;
+      hit.end_seen  = record_seen;
+    end
     hits.push_back(hit);
     if (cal != null) cal.on_hit(hit, cfg_at(hit.cycle).cal_mode == 2);
   endfunction
@@ -357,6 +395,7 @@ class tw_ref_model;
     // The encoder counts by its own resolution, the line floats odd taps by its own
     code = cfg.half ? edge_item.code_half : edge_item.code_full;
     hit = new();
+    hit.epoch = epoch;
     hit.channel = channel;
     hit.note = edge_item.note;
     hit.triggered = cfg.triggered;
@@ -372,9 +411,20 @@ class tw_ref_model;
       hit.cycle = edge_item.seen_cycle;
       hit.fine  = code;
     end
+    record_cycle = hit.cycle;
+    record_seen  = edge_item.seen_cycle;
     if (edge_item.rising) begin
       lead_cycles[channel].push_back(hit.cycle);
       lead_seen[channel].push_back(edge_item.seen_cycle);
+      hit.lead_seen = edge_item.seen_cycle;
+      if (cfg.cluster_en) begin
+        hit.cluster_part = 1'b1;
+        if (clusters == null) begin
+          clusters = new(num_channels);
+          clusters.reset(epoch);
+        end
+        clusters.add_edge(hit);
+      end
     end
     if (!edge_item.late && edge_item.lone && code <= 2) begin
       p0_count[channel]++;
@@ -427,6 +477,8 @@ class tw_ref_model;
   // close it.
   function void tick(longint cycle);
     tw_cfg cfg = cfg_at(cycle);
+    record_cycle = cycle;
+    record_seen  = cycle;
     for (int channel = 0; channel < num_channels; channel++) begin
       if (!tot_open[channel] || cycle < tot_seen[channel]) continue;
       if (!cfg.ch_en[channel] || cfg.edge_mode != 2) begin
@@ -435,6 +487,36 @@ class tw_ref_model;
         close_overflow(channel);
         tot_dropping[channel] = 1'b1;
       end
+    end
+    take_clusters(cycle - CLUSTER_LAG);
+  endfunction
+
+  // CLUSTERING
+  // A frame boundary at which some setting becomes active closes every open cluster
+  function bit setting_boundary(longint boundary);
+    void'(cfg_at(boundary));
+    for (int i = 1; i < schedule.size(); i++) begin
+      if (schedule_from[i] == boundary) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Takes the leading edges cycle by cycle up to the given one, with the
+  // window and breaks in force in each cycle. Cycles with nothing to take
+  // and no open cluster are skipped.
+  function void take_clusters(longint last);
+    if (clusters == null) return;
+    while (clusters.next_cycle <= last) begin
+      longint cycle = clusters.next_cycle;
+      tw_cfg cfg;
+      if (clusters.idle()) begin
+        cycle = clusters.next_pending(last + 1);
+        clusters.next_cycle = cycle;
+        if (cycle > last) break;
+      end
+      cfg = cfg_at(cycle);
+      clusters.step(cycle, cfg.cluster_window, cfg.cluster_break, setting_boundary(cycle + 1));
+      clusters.next_cycle = cycle + 1;
     end
   endfunction
 

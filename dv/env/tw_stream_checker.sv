@@ -9,6 +9,7 @@ class tw_stream_checker;
   int epoch;
   int words_seen;
   bit frame_gaps;  // frames of triggered periods are not sent, so numbers may jump ahead
+  bit cluster_words;  // clustering may be on, so words with tag 00 are expected
 
   local int next_word;
   local tw_frame open_frame;
@@ -131,8 +132,29 @@ class tw_stream_checker;
           close_frame(word);
         end
       end
-      default: report($sformatf("word %016h with tag 00 at cycle %0d", word.data, word.cycle));
+      default: begin
+        if (!cluster_words) begin
+          report($sformatf("word %016h with tag 00 at cycle %0d", word.data, word.cycle));
+        end else if (open_frame == null) begin
+          report($sformatf("cluster word %016h outside a frame at cycle %0d", word.data, word.cycle));
+        end else begin
+          check_cluster_word(word.data);
+          open_frame.clusters.push_back(word.data);
+          crc_add_word(word.data);
+        end
+      end
     endcase
+  endfunction
+
+  // Fields of a cluster word that hold whatever its members were
+  local function void check_cluster_word(logic [63:0] data);
+    int size = int'(data[55:53]) + 1;
+    int mask = int'(data[22:15]);
+    if (size < 2) report($sformatf("cluster word %016h of one member", data));
+    if (int'(data[52:50]) >= size) report($sformatf("cluster word %016h: earliest member beyond its size", data));
+    if (mask == 0 || (mask >> size) != 0) report($sformatf("cluster word %016h: mask %02h for size %0d", data, mask, size));
+    if (data[14:10] != 5'd0) report($sformatf("cluster word %016h: bits 14:10 set", data));
+    if (int'(data[61:56]) % 8 + size > 8) report($sformatf("cluster word %016h crosses a group", data));
   endfunction
 
   local function void check_header(tw_frame frame);
@@ -167,17 +189,19 @@ class tw_stream_checker;
       report($sformatf("trailer type %b in a %s", word.data[61], frame.is_event ? "event" : "frame"
              ));
     end
-    if (frame.hits.size() > COUNT_MAX) begin
+    if (frame.hits.size() + frame.clusters.size() > COUNT_MAX) begin
       report($sformatf(
-             "frame %0d carries %0d hits, beyond the count field", frame.number, frame.hits.size()
+             "frame %0d carries %0d hits, beyond the count field",
+             frame.number,
+             frame.hits.size() + frame.clusters.size()
              ));
     end
-    if (frame.hit_count != frame.hits.size()) begin
+    if (frame.hit_count != frame.hits.size() + frame.clusters.size()) begin
       report($sformatf(
              "frame %0d trailer counts %0d hits, %0d sent",
              frame.number,
              frame.hit_count,
-             frame.hits.size()
+             frame.hits.size() + frame.clusters.size()
              ));
     end
     if (frame.crc !== crc_expected) begin

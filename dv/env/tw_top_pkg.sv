@@ -37,6 +37,11 @@ package tw_top_pkg;
   localparam logic [11:0] WALK_ADDR = 12'h080;
   localparam logic [11:0] WALK_DATA = 12'h084;
   localparam logic [11:0] WALK_STAT = 12'h088;
+  localparam logic [11:0] CLUSTER_CTRL = 12'h090;
+  localparam logic [11:0] CLUSTER_BREAK_LO = 12'h094;
+  localparam logic [11:0] CLUSTER_BREAK_HI = 12'h098;
+  localparam logic [11:0] CLUSTER_COUNT = 12'h09C;
+  localparam logic [11:0] CLUSTER_MISSED = 12'h0A0;
 
   localparam logic [31:0] ID_VALUE = 32'h5457_4443;
 
@@ -82,6 +87,10 @@ package tw_top_pkg;
 
   function automatic logic [31:0] coinc_pair_value(int channel_a, int channel_b, bit enable);
     return {enable, 17'd0, 6'(channel_b), 2'd0, 6'(channel_a)};
+  endfunction
+
+  function automatic logic [31:0] cluster_ctrl_value(bit enable, int window);
+    return {25'd0, 3'(window), 3'd0, enable};
   endfunction
 
   function automatic longint frame_start(longint frame);
