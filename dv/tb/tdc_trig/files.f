@@ -20,6 +20,7 @@ dv/tb/tdc_cal/tdc_cal_tests.sv
 dv/tb/tdc_power/tdc_power_tests.sv
 dv/tb/tdc_coinc/tdc_coinc_tests.sv
 dv/tb/tdc_walk/tdc_walk_tests.sv
+dv/tb/tdc_cluster/tdc_cluster_tests.sv
 dv/tb/tdc_trig/tb_tdc_trig.sv
 -f dv/coverage/cover.f
 -f dv/formal/checkers.f

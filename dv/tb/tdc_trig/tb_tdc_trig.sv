@@ -9,6 +9,7 @@
 //   power  dv/tb/tdc_power/tdc_power_tests.sv, the runs of dv/tb/tdc_power
 //   coinc  dv/tb/tdc_coinc/tdc_coinc_tests.sv, the runs of dv/tb/tdc_coinc
 //   walk   dv/tb/tdc_walk/tdc_walk_tests.sv, the runs of dv/tb/tdc_walk
+//   cluster dv/tb/tdc_cluster/tdc_cluster_tests.sv, the runs of dv/tb/tdc_cluster
 // A bench directory whose runs use this build names it in its shared_build
 // file with the plusarg that picks its module.
 module tb_tdc_trig;
@@ -55,13 +56,18 @@ module tb_tdc_trig;
       .BENCH("walk"),
       .DEFAULT_BENCH(DEFAULT_BENCH)
   ) walk ();
+  tdc_cluster_tests #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .BENCH("cluster"),
+      .DEFAULT_BENCH(DEFAULT_BENCH)
+  ) cluster ();
 
   // A run that picks no module would idle until its time limit
   initial begin
     if (!(bench_selected("trig", DEFAULT_BENCH) || bench_selected("tdc8", DEFAULT_BENCH) ||
           bench_selected("regs", DEFAULT_BENCH) || bench_selected("cal", DEFAULT_BENCH) ||
           bench_selected("power", DEFAULT_BENCH) || bench_selected("coinc", DEFAULT_BENCH) ||
-          bench_selected("walk", DEFAULT_BENCH))) begin
+          bench_selected("walk", DEFAULT_BENCH) || bench_selected("cluster", DEFAULT_BENCH))) begin
       $fatal(1, "+BENCH names no test module of tb_tdc_trig");
     end
   end
