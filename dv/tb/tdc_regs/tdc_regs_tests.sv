@@ -800,6 +800,7 @@ module tdc_regs_tests #(
         12'h02C,
         12'h07C,
         12'h08C,
+        12'h0A4,
         12'h0FC,
         12'h1FC,
         12'h280,
@@ -807,7 +808,7 @@ module tdc_regs_tests #(
         12'h800,
         12'hFFC
     };
-    for (int i = 0; i < 12; i++) unmapped.push_back(12'h08C + 12'(4 * $urandom_range(28)));
+    for (int i = 0; i < 12; i++) unmapped.push_back(12'h0A4 + 12'(4 * $urandom_range(22)));
     for (int i = 0; i < 12; i++) unmapped.push_back(12'h280 + 12'(4 * $urandom_range(863)));
     for (int channel = NUM_CHANNELS; channel < 64; channel++) begin
       unmapped.push_back(ADDR_STAT_LOST + 12'(4 * channel));
