@@ -657,9 +657,13 @@ class tw_scoreboard;
     if (event_clusters.exists(f)) foreach (event_clusters[f][i]) here[event_clusters[f][i]] = 1'b1;
     foreach (clusters[c]) begin
       tw_cluster cluster = clusters[c];
+      int offset;
+      tw_exp_hit earliest_member;
       longint earliest;
       if (cluster.epoch != trigger.epoch || !cluster.triggered || cluster.copies == 0) continue;
-      earliest = cluster.members[int'(cluster.word[52:50])].cycle;
+      offset = int'(cluster.word[52:50]);
+      earliest_member = cluster.members[offset];
+      earliest = earliest_member.cycle;
       if (earliest < trigger.first || earliest >= trigger.stop) continue;
       if (!here.exists(c) && expect_no_loss && !cluster.members[0].may_lose) begin
         report($sformatf("cluster word missing from %s: %s", trigger.describe(), cluster.describe()));
