@@ -895,6 +895,151 @@ module tdc_cluster_tests #(
     finish(4);
   endtask
 
+  // LOSSES
+  // Narrow pulses, a leading and a trailing edge in each cycle. Two records
+  // a cycle fill a FIFO that the group empties at one a cycle at most, and
+  // with clustering on every leading record also waits for its decision.
+  task automatic burst(int channel, longint first_cycle, int cycles);
+    for (int k = 0; k < cycles; k++) pulse(channel, first_cycle + k, 200, 600.0);
+  endtask
+
+  function automatic void allow_loss(int channel, longint first, longint last);
+    foreach (env.model.hits[i]) begin
+      tw_exp_hit hit = env.model.hits[i];
+      if (hit.epoch == env.model.epoch && hit.channel == channel && hit.cycle >= first &&
+          hit.cycle <= last) begin
+        hit.may_lose = 1'b1;
+      end
+    end
+  endfunction
+
+  // Cluster words of the epoch whose mask lacks a member
+  function automatic int partial_words();
+    int total = 0;
+    if (env.model.clusters == null) return 0;
+    foreach (env.model.clusters.clusters[c]) begin
+      tw_cluster cluster = env.model.clusters.clusters[c];
+      if (cluster.epoch == env.model.epoch && cluster.copies > 0 &&
+          cluster.mask != (1 << cluster.size) - 1) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // A member lost at a full FIFO: the first member of a cluster with a
+  // window of 7, lost before the cluster closes, then a member of a cluster
+  // with a window of 0, lost after it closed, and last a cluster whose
+  // three members are all lost, which sends no word and is still counted.
+  // Break bits keep the three bursts apart until the boundary that clears
+  // them.
+  task automatic test_lost_members();
+    longint c = frame_start(1) + 300;
+    longint d = frame_start(2) + 300;
+    longint all_lost = frame_start(4);
+    logic [31:0] value;
+    edge_mode = EDGES_LEAD_TRAIL;
+    lossless = 1'b0;
+    setup(ALL_CHANNELS, EDGES_LEAD_TRAIL);
+    set_cluster(1'b1, 7);
+
+    // Channel 0 is a member of its own one-edge clusters from c and c + 8,
+    // so its edge in c + 16 is the first that channel 1 can join
+    burst(0, c, 16);
+    pulse(0, c + 16, 200, 600.0);
+    pulse(1, c + 23, 120);
+    want(0, 2, c + 16);
+    pulse(4, c + 100);
+    pulse(5, c + 103);
+    want(4, 2, c + 100);
+
+    burst(0, d, 12);
+    pulse(0, d + 12, 200, 600.0);
+    pulse(1, d + 12, 120);
+    want(0, 2, d + 12);
+
+    for (int channel = 0; channel < 3; channel++) burst(channel, all_lost - 12, 12);
+    for (int channel = 0; channel < 3; channel++) pulse(channel, all_lost, 200, 600.0);
+    want(0, 3, all_lost);
+    pulse(5, all_lost + 300);
+    pulse(6, all_lost + 300);
+    want(5, 2, all_lost + 300);
+
+    env.wait_count(frame_start(1) + 2500);
+    set_cluster(1'b1, 0);
+    env.wait_count(frame_start(2) + 2500);
+    set_breaks(64'h3);
+    env.wait_count(frame_start(3) + 2500);
+    set_breaks(64'h0);
+    env.wait_count(all_lost + 100);
+    for (int channel = 0; channel < 3; channel++) allow_loss(channel, all_lost - 12, all_lost);
+    allow_loss(0, c, c + 16);
+    allow_loss(0, d, d + 12);
+    env.wait_count(frame_start(5));
+    env.read_reg(STAT_LOST, value);
+    if (value == 0) env.fail("no hit of channel 0 lost at its full FIFO");
+    if (partial_words() < 2) env.fail($sformatf("%0d cluster words lack a member, 2 expected", partial_words()));
+    finish(6);
+  endtask
+
+  // The stream stalls for 16,000 cycles under showers that the group buffer
+  // cannot hold that long, so frames close at their deadlines, records
+  // find the buffer full, and cluster entries drained after their frame's
+  // close are counted lost once for each member in their mask. Every hit
+  // must be sent or counted against its own channel.
+  task automatic test_stall_drain();
+    longint stall_start = frame_start(2) + 500;
+    int stall = 16000;
+    lossless = 1'b0;
+    env.board.expect_no_loss = 1'b0;
+    setup(ALL_CHANNELS, EDGES_LEAD);
+    set_cluster(1'b1, 2);
+    void'(showers(frame_start(1) + 100, frame_start(7), 12.0, 3, 4, 3000.0));
+    env.wait_count(stall_start);
+    env.sink.stall(stall);
+    if (env.model.clusters != null) env.model.clusters.add_unsure(stall_start, stall_start + stall + 2000);
+    env.wait_count(frame_start(7) + 500);
+    finish(9);
+  endtask
+
+  // Triggered readout at TRIG_LAT 5750 with showers whose hits over the
+  // latency exceed what the group buffer holds, and a stall of 8,000
+  // cycles, so records are dropped at the full buffer, members among them.
+  // Every loss must be counted.
+  task automatic test_overload();
+    logic [31:0] value;
+    int lost = 0;
+    lossless = 1'b0;
+    env.board.expect_no_loss = 1'b0;
+    events_expected = 1'b1;
+    frames_expected = 1'b0;
+    env.write_reg(TRIG_LAT, 32'd5750);
+    env.write_reg(TRIG_WIN, 32'd575);
+    setup(ALL_CHANNELS, EDGES_LEAD, 1'b1);
+    set_cluster(1'b1, 2);
+    void'(showers(frame_start(1) + 50, frame_start(5), 30.0, 3, 4, 3000.0));
+    begin
+      cycle_list_t triggers;
+      longint cycle = frame_start(2) + 1700;
+      while (cycle < frame_start(6)) begin
+        triggers.push_back(cycle);
+        cycle += longint'($urandom_range(2500, 300));
+      end
+      start_triggers(triggers);
+    end
+    env.wait_count(frame_start(1) + 100);
+    if (env.model.clusters != null) env.model.clusters.add_unsure(frame_start(1), frame_start(8));
+    env.wait_count(frame_start(3) + 500);
+    env.sink.stall(8000);
+    env.wait_count(frame_start(6) + 7000);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      env.read_reg(STAT_LOST + 12'(4 * channel), value);
+      lost += int'(value);
+    end
+    if (lost == 0) env.fail("no hit lost at the full buffer");
+    finish(0);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "neighbours": test_neighbours();
@@ -909,6 +1054,9 @@ module tdc_cluster_tests #(
       "overlap": test_overlap();
       "random": test_random();
       "reset_mid": test_reset_mid();
+      "lost_members": test_lost_members();
+      "stall_drain": test_stall_drain();
+      "overload": test_overload();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
