@@ -42,6 +42,12 @@ class tw_cluster;
     return last;
   endfunction
 
+  function longint last_edge();
+    longint last = e0;
+    foreach (members[i]) if (members[i].cycle > last) last = members[i].cycle;
+    return last;
+  endfunction
+
   // Every member's hit is complete, so the cluster can be checked
   function bit complete();
     foreach (members[i]) if (!members[i].emitted) return 1'b0;

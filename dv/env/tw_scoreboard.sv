@@ -739,6 +739,34 @@ class tw_scoreboard;
         cluster_unexpected);
   endfunction
 
+  // Ranges of CLUSTER_COUNT and CLUSTER_MISSED read in a first access cycle.
+  // A cluster whose last edge is at least 32 cycles before it is counted,
+  // and one that closed after it is not.
+  localparam longint COUNT_DELAY = 32;
+
+  function void cluster_read_range(int epoch, longint from, longint access, output int formed_least,
+                                   output int formed_most, output int missed_least,
+                                   output int missed_most);
+    formed_least = 0;
+    formed_most = 0;
+    missed_least = 0;
+    missed_most = 0;
+    load_clusters();
+    foreach (clusters[c]) begin
+      tw_cluster cluster = clusters[c];
+      bit formed = cluster.outcome == tw_cluster::FORMED ||
+          (cluster.outcome == tw_cluster::UNSEEN && cluster.verdict == tw_cluster::MUST_FORM);
+      bit missed = cluster.outcome == tw_cluster::MISSED ||
+          (cluster.outcome == tw_cluster::UNSEEN && cluster.verdict == tw_cluster::MUST_MISS);
+      bit counted = cluster.last_edge() + COUNT_DELAY <= access;
+      if (cluster.epoch != epoch || cluster.closed < from || cluster.closed > access) continue;
+      if (!missed) formed_most++;
+      if (!formed) missed_most++;
+      if (counted && formed) formed_least++;
+      if (counted && missed) missed_least++;
+    end
+  endfunction
+
   // Range of CLUSTER_COUNT and the sum with CLUSTER_MISSED for the clusters
   // of an epoch that closed from a cycle on, as check_clusters left them
   function void cluster_count_range(int epoch, longint from, output int formed_least,
