@@ -219,6 +219,47 @@ module tdc_cluster_tests #(
     count_from = env.count;
   endtask
 
+  // Counter reads during a run, checked once the stream has decided every
+  // cluster. The first access cycle is two cycles after the read is issued.
+  typedef struct {
+    longint access;
+    int formed;
+    int missed;
+  } counter_read_t;
+  counter_read_t counter_reads[$];
+
+  task automatic note_counters();
+    counter_read_t item;
+    logic [31:0] formed;
+    logic [31:0] missed;
+    item.access = env.count + 2;
+    env.read_reg(CLUSTER_COUNT, formed);
+    env.read_reg(CLUSTER_MISSED, missed);
+    item.formed = int'(formed);
+    item.missed = int'(missed);
+    counter_reads.push_back(item);
+  endtask
+
+  function automatic void check_counter_reads();
+    foreach (counter_reads[i]) begin
+      int formed_least;
+      int formed_most;
+      int missed_least;
+      int missed_most;
+      counter_read_t item = counter_reads[i];
+      env.board.cluster_read_range(env.model.epoch, count_from, item.access, formed_least, formed_most,
+                                   missed_least, missed_most);
+      if (item.formed < formed_least || item.formed > formed_most) begin
+        env.fail($sformatf("CLUSTER_COUNT read in cycle %0d is %0d, expected %0d to %0d", item.access,
+                           item.formed, formed_least, formed_most));
+      end
+      if (item.missed < missed_least || item.missed > missed_most) begin
+        env.fail($sformatf("CLUSTER_MISSED read in cycle %0d is %0d, expected %0d to %0d", item.access,
+                           item.missed, missed_least, missed_most));
+      end
+    end
+  endfunction
+
   // CLUSTER_COUNT must lie between the clusters surely formed and those
   // possibly formed, and with CLUSTER_MISSED add up to every cluster closed
   task automatic check_cluster_counters();
@@ -306,6 +347,7 @@ module tdc_cluster_tests #(
     if (events_expected) check_frames_sent(last_frame);
     if (check_trailers) env.check_trailer_times(1, TRAILER_LIMIT);
     check_cluster_counters();
+    check_counter_reads();
 
     // LOST HITS
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -417,6 +459,39 @@ module tdc_cluster_tests #(
     env.wait_count(cleared);
     clear_counters();
     finish(3);
+  endtask
+
+  // Neighbours in the last cycle of a frame and the first of the next: one
+  // cluster where no setting becomes active at the boundary, whose word
+  // goes with its earliest member, and two single hits where an APPLY of
+  // unchanged values or a write of an unrelated B register with its own
+  // value acts there
+  task automatic test_boundaries();
+    setup(ALL_CHANNELS, edge_mode);
+    set_cluster(1'b1, 3);
+    for (int frame = 2; frame <= 6; frame++) begin
+      longint boundary = frame_start(frame);
+      pulse(0, boundary - 1, 200);
+      pulse(1, boundary, 100);
+      pulse(4, boundary, 230);
+      pulse(3, boundary + 1, 50);
+      pulse(6, boundary - 2, 90);
+      pulse(7, boundary, 90);
+      if (frame == 2) begin
+        want(0, 2, boundary - 1);
+        want(6, 2, boundary - 2);
+      end
+      want(3, 2, boundary);
+    end
+    env.wait_count(frame_start(2) + 2000);
+    env.write_reg(APPLY, 32'd1);
+    env.wait_count(frame_start(3) + 2000);
+    env.write_reg(CAL_TIMEOUT, 32'd64);
+    env.wait_count(frame_start(4) + 2000);
+    env.write_reg(COINC_PAIR + 12'd20, coinc_pair_value(2, 5, 1'b1));
+    env.wait_count(frame_start(5) + 2000);
+    env.write_reg(TRIG_WIN, 32'd0);
+    finish(7);
   endtask
 
   // A break bit between channels 3 and 4, the unused bit of channel 7 and
@@ -592,10 +667,13 @@ module tdc_cluster_tests #(
 
   // Five clusters closing within ten cycles, so the fifth finds all four
   // slots held, then with break bits four clusters closing in one cycle
-  // and two more within ten cycles. Clusters well after them must form.
+  // and two more within ten cycles, and three closing in one cycle with
+  // two slots free. Clusters well after them must form. The counters are
+  // read a cycle before and from 32 cycles after the last edge of a cluster.
   task automatic test_slots_lead();
     longint c = frame_start(1) + 300;
     longint d = frame_start(2) + 300;
+    longint e = frame_start(3) + 300;
     setup(ALL_CHANNELS, EDGES_LEAD);
     set_cluster(1'b1, 0);
 
@@ -626,9 +704,30 @@ module tdc_cluster_tests #(
     pulse(7, d + 300);
     want(6, 2, d + 300);
 
+    // Two slots held, then three clusters closing in one cycle: the two
+    // with the lower first channels take them
+    pulse(6, e - 5);
+    pulse(7, e - 5);
+    want(6, 2, e - 5);
+    pulse(6, e - 3);
+    pulse(7, e - 3);
+    want(6, 2, e - 3);
+    for (int channel = 0; channel < 6; channel++) pulse(channel, e, 60 + 30 * channel);
+    want(0, 2, e);
+    want(2, 2, e);
+    want(4, 2, e, MUST_MISS);
+
+    env.wait_count(c + 8 + 31 - 2);
+    note_counters();
+    env.wait_count(c + 300 + 32);
+    note_counters();
     env.wait_count(frame_start(1) + 2500);
     env.write_reg(CLUSTER_BREAK_LO, 32'h0000_002A);
-    finish(3);
+    env.wait_count(d + 5 + 32);
+    note_counters();
+    env.wait_count(e + 32);
+    note_counters();
+    finish(4);
   endtask
 
   // Four clusters whose last members are pulses of 300 cycles hold every
@@ -1044,6 +1143,7 @@ module tdc_cluster_tests #(
     case (name)
       "neighbours": test_neighbours();
       "break": test_break();
+      "boundaries": test_boundaries();
       "merge": test_merge();
       "second_edge": test_second_edge();
       "windows": test_windows();
