@@ -388,6 +388,14 @@ class tw_scoreboard;
         tw_exp_hit hit = model.hits[candidates[c]];
         covered[candidates[c]] = 1'b1;
         if (used[c]) continue;
+        // A member of a cluster that no event showed owed its hit word only
+        // if the cluster was missed, which check_clusters decides
+        if (hit.cluster >= 0 && hit.cluster < clusters.size()) begin
+          if (clusters[hit.cluster].copies == 0) begin
+            if (hit.epoch == last_epoch) missing_pairs_of[hit.channel]++;
+            continue;
+          end
+        end
         event_missing++;
         if (hit.epoch == last_epoch) begin
           missing_pairs_of[hit.channel]++;
@@ -685,6 +693,41 @@ class tw_scoreboard;
     end
   endfunction
 
+  // A cluster of triggered readout that no event showed, neither as a word
+  // nor by a member's hit word. That is right only where the windows of the
+  // received events hold no member that could have been sent: the earliest
+  // for a cluster that had to be formed, any member for one that had to be
+  // missed, and both where either was right.
+  local function void check_unseen_event_cluster(tw_cluster cluster);
+    bit as_word = 1'b0;
+    bit as_hits = 1'b0;
+    bit may_lose = 1'b0;
+    bit any_raw = 1'b0;
+    string where;
+    foreach (cluster.members[i]) begin
+      may_lose |= cluster.members[i].may_lose;
+      any_raw  |= cluster.members[i].raw;
+    end
+    if (!expect_no_loss || may_lose || !cluster.complete()) return;
+    foreach (model.triggers[t]) begin
+      tw_trigger_event trigger = model.triggers[t];
+      if (trigger.epoch != cluster.epoch || trigger.received == null) continue;
+      foreach (cluster.members[i]) begin
+        tw_exp_hit hit = cluster.members[i];
+        if (hit.cycle < trigger.first || hit.cycle >= trigger.stop) continue;
+        if (!as_hits) where = trigger.describe();
+        as_hits = 1'b1;
+        if (may_be_earliest(cluster.members, i, any_raw)) as_word = 1'b1;
+      end
+    end
+    if ((cluster.verdict == tw_cluster::MUST_FORM && as_word) ||
+        (cluster.verdict == tw_cluster::MUST_MISS && as_hits) ||
+        (cluster.verdict == tw_cluster::EITHER && as_word && as_hits)) begin
+      report($sformatf("neither the word nor the member hits of a cluster in %s: %s", where,
+                       cluster.describe()));
+    end
+  endfunction
+
   // Outcome of every cluster after check and check_events: formed when its
   // word was received, missed when a member was received as a hit word.
   // The slot rules then decide, cluster by cluster, which outcomes were
@@ -711,6 +754,7 @@ class tw_scoreboard;
       foreach (clusters[c]) begin
         tw_cluster cluster = clusters[c];
         if (cluster.epoch != epoch) continue;
+        if (cluster.triggered && cluster.outcome == tw_cluster::UNSEEN) check_unseen_event_cluster(cluster);
         if (cluster.outcome == tw_cluster::FORMED && cluster.verdict == tw_cluster::MUST_MISS) begin
           report($sformatf("formed with every slot of group %0d held: %s", cluster.group,
                            cluster.describe()));
