@@ -20,6 +20,17 @@ drift as the temperature rises. Coincidences are found from the model's true
 edge cycles, and the time-walk unit is checked against the correction
 computed from its definition.
 
+The model forms clusters from the leading edges as the specification
+describes them, cycle by cycle. Whether a cluster gets a slot depends on
+when the group's earlier slots are freed, which the specification bounds
+but does not fix. The scoreboard therefore first finds which clusters the
+stream shows formed (their word was received) or missed (a member's hit
+word was received). It then works through each group's clusters in close
+order and decides, from those outcomes, whether each one had to be formed,
+had to be missed, or could be either, and CLUSTER_COUNT and
+CLUSTER_MISSED must agree with that. Where a channel FIFO may hold two hits
+or the group buffer may be full, a slot is not taken as surely free.
+
 The top-level benches bind the cover points of the test plan
 (``dv/coverage``) and the simulation twins of the proofs (``dv/formal``).
 The 64-channel benches are the exception, because they build without
@@ -121,6 +132,18 @@ Top-level testbenches:
        toggling, every PSLVERR case, accesses in the first cycle after
        reset and through the clearing pass, APPLY with hits in flight and
        reset in mid-traffic
+   * - ``tdc_cluster``
+     - clustering on eight channels with every word checked against the
+       model: two and three neighbours in every edge mode, a break bit,
+       merging open clusters, second edges of member channels, every
+       window with neighbours at W and W + 1, boundaries with and without a
+       setting change, all slots held in LEAD and TOT mode, clustering
+       switched on and off with late-corrected edges at the boundary,
+       readout and TRIG_LAT changes, overlapping windows, members lost at a
+       full FIFO, entries drained after a long stall, triggered overload,
+       random showers with tready toggling and reset in mid-traffic. The
+       directed runs also check the model's clusters and slot verdicts
+       against those worked out by hand.
    * - ``tdc_walk64``
      - TOT hits with the correction at 4 MHz a channel on 64 channels with
        the stream ready 90% of cycles, a bank switch and a reload of the
