@@ -54,6 +54,8 @@ module tw_events_checker #(
   endfunction
 
   // TRACKED HIT
+  // A record that waits for a cluster decision is left to the cluster
+  // checker, because it can leave inside a cluster word.
   // A new hit is taken at the first write of a triggered period after the
   // last one has been lost, or once no later window can hold it and every
   // event that held it has sent its trailer and taken the hit. A second
@@ -95,7 +97,7 @@ module tw_events_checker #(
   assign after_switch = !i_switch_recent || stamp_older(i_switch_stamp, first_rec.stamp);
   assign first_triggered = after_switch ? (i_readout == READOUT_TRIGGERED)
       : (i_readout == READOUT_TRIGGERLESS);
-  assign may_take = !tracking && (i_wr_valid != '0) && first_triggered;
+  assign may_take = !tracking && (i_wr_valid != '0) && first_triggered && !first_rec.cluster;
 
   always_comb begin
     for (int port = 0; port < 2; port++) begin

@@ -41,6 +41,8 @@ module tw_frames_checker #(
   typedef logic [COUNT_W-1:0] count_t;
 
   // TRACKED HIT
+  // A record that waits for a cluster decision is left to the cluster
+  // checker, because it can leave inside a cluster word.
   // A new hit is taken at the first write after the last one has been lost,
   // or has left and its frame's trailer with it. A second write with the
   // same stamp and edge type makes the hit ambiguous, and it is then
@@ -82,7 +84,7 @@ module tw_frames_checker #(
   assign after_switch = !i_switch_recent || stamp_older(i_switch_stamp, first_rec.stamp);
   assign first_framed = after_switch ? (i_readout == READOUT_TRIGGERLESS)
       : (i_readout == READOUT_TRIGGERED);
-  assign may_take = !tracking && (i_wr_valid != '0) && first_framed;
+  assign may_take = !tracking && (i_wr_valid != '0) && first_framed && !first_rec.cluster;
 
   always_comb begin
     for (int port = 0; port < 2; port++) begin
