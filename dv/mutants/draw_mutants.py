@@ -188,7 +188,8 @@ def main():
 
     table = pathlib.Path(args.table)
     rows = read_table(table)
-    draw = len({row["id"].split("-")[0] for row in rows}) + 1
+    # Rows leave the table, so the next draw follows the highest number in it.
+    draw = max((int(row["id"].split("-")[0][1:]) for row in rows), default=0) + 1
     taken = {(row["file"], row["line"]) for row in rows}
     operators = read_operators()
     tests = read_tests()
