@@ -24,6 +24,9 @@ module tb_power;
   localparam logic [11:0] WALK_ADDR = 12'h080;
   localparam logic [11:0] WALK_DATA = 12'h084;
   localparam logic [11:0] WALK_STAT = 12'h088;
+  localparam logic [11:0] CLUSTER_CTRL = 12'h090;
+  localparam logic [11:0] CLUSTER_COUNT = 12'h09C;
+  localparam logic [11:0] CLUSTER_MISSED = 12'h0A0;
 
   // FIELDS
   localparam logic [1:0] EDGES_LEAD = 2'd0;
@@ -33,12 +36,17 @@ module tb_power;
   localparam int WALK_SEGMENTS = 32;
   localparam int WALK_BASE = 4096;  // output LSBs, about 1.7 ns
   localparam int WALK_SHIFT = 11;
+  localparam int CLUSTER_WINDOW = 2;  // cycles
+  localparam int SHOWER_MIN_SIZE = 2;
+  localparam int SHOWER_MAX_SIZE = 4;
 
   // WORD TAGS
+  localparam logic [1:0] TAG_CLUSTER = 2'b00;
   localparam logic [1:0] TAG_HEADER = 2'b01;
   localparam logic [1:0] TAG_HIT = 2'b10;
   localparam int RAW_BIT = 53;
   localparam int WALK_BIT = 50;
+  localparam int MASK_LSB = 15;  // members of a cluster word, 22:15
 
   // CLOCK AND TIME BASE
   // The period is 1,738 ps rather than 1,739 so that both clock phases are
@@ -125,6 +133,8 @@ module tb_power;
   int unknown_words;
   int raw_hits;
   int walk_hits;
+  int clusters_out;
+  int members_out;
 
   always @(posedge clk) begin
     if (rst_n && axis_tvalid === 1'b1) begin
@@ -136,6 +146,9 @@ module tb_power;
         hits_out++;
         if (axis_tdata[RAW_BIT]) raw_hits++;
         if (axis_tdata[WALK_BIT]) walk_hits++;
+      end else if (axis_tdata[63:62] == TAG_CLUSTER && counting && frame_out >= traffic_frame) begin
+        clusters_out++;
+        members_out += $countones(axis_tdata[MASK_LSB+:NUM_CHANNELS]);
       end
     end
   end
@@ -205,11 +218,39 @@ module tb_power;
     end
   endtask
 
+  // SHOWERS
+  // Each shower fires a run of two to four neighbouring channels, every
+  // edge within the cluster window of the shower's time, so that the
+  // edges close as one cluster. The shower rate is set so that the
+  // channels average the rate asked for.
+  function automatic int showers(longint first_cycle, longint last_cycle, real rate_mhz);
+    real mean_size = real'(SHOWER_MIN_SIZE + SHOWER_MAX_SIZE) / 2.0;
+    real mean_ps = 1.0e6 * mean_size / (rate_mhz * real'(NUM_CHANNELS));
+    real now = gen.cycle_start(first_cycle);
+    real stop = gen.cycle_start(last_cycle);
+    int  placed = 0;
+    forever begin
+      real uniform = (real'($urandom_range(32'hFFFF_FFFE)) + 1.0) / 4294967296.0;
+      int  size = $urandom_range(SHOWER_MAX_SIZE, SHOWER_MIN_SIZE);
+      int  first = $urandom_range(NUM_CHANNELS - size);
+      now += -mean_ps * $ln(uniform);
+      if (now >= stop) break;
+      for (int member = 0; member < size; member++) begin
+        real delay = real'($urandom_range(999)) / 1000.0 * real'(CLUSTER_WINDOW) * gen.period_ps;
+        real rise = gen.guard(now + delay);
+        real fall = gen.guard(rise + 2000.0 + 18000.0 * real'($urandom_range(10000)) / 10000.0);
+        if (fall < stop && gen.pulse(first + member, rise, fall)) placed++;
+      end
+    end
+    return placed;
+  endfunction
+
   // MAIN SEQUENCE
   // Runs: full and half (Poisson hits on every channel), idle (every channel
   // enabled, no hits), off (every channel disabled, no hits), and tot and
   // walk (the full run's hits in TOT mode, calibrated, with the time-walk
-  // correction off and on).
+  // correction off and on), and cluster (showers over neighbouring
+  // channels with clustering on).
   initial begin
     tw_apb_bfm bfm;
     string run;
@@ -224,9 +265,12 @@ module tb_power;
     bit hits;
     bit tot;
     bit walk;
+    bit cluster;
     int pulses;
     logic [31:0] gated;
     logic slverr;
+    logic [31:0] formed;
+    logic [31:0] missed;
 
     if (!$value$plusargs("run=%s", run)) run = "full";
     if (!$value$plusargs("vcd=%s", vcd_file)) vcd_file = "power.vcd";
@@ -235,12 +279,13 @@ module tb_power;
     if (!$value$plusargs("window=%d", window_cycles)) window_cycles = 1500;
 
     case (run)
-      "full": {channels, half, hits, tot, walk} = {8'hFF, 4'b0100};
-      "half": {channels, half, hits, tot, walk} = {8'hFF, 4'b1100};
-      "idle": {channels, half, hits, tot, walk} = {8'hFF, 4'b0000};
-      "off": {channels, half, hits, tot, walk} = {8'h00, 4'b0000};
-      "tot": {channels, half, hits, tot, walk} = {8'hFF, 4'b0110};
-      "walk": {channels, half, hits, tot, walk} = {8'hFF, 4'b0111};
+      "full": {channels, half, hits, tot, walk, cluster} = {8'hFF, 5'b01000};
+      "half": {channels, half, hits, tot, walk, cluster} = {8'hFF, 5'b11000};
+      "idle": {channels, half, hits, tot, walk, cluster} = {8'hFF, 5'b00000};
+      "off": {channels, half, hits, tot, walk, cluster} = {8'h00, 5'b00000};
+      "tot": {channels, half, hits, tot, walk, cluster} = {8'hFF, 5'b01100};
+      "walk": {channels, half, hits, tot, walk, cluster} = {8'hFF, 5'b01110};
+      "cluster": {channels, half, hits, tot, walk, cluster} = {8'hFF, 5'b01001};
       default: $fatal(1, "unknown run %s", run);
     endcase
 
@@ -263,6 +308,7 @@ module tb_power;
     write_reg(bfm, MODE, {18'd0, tot, walk, 3'd0, half, 2'd0, tot ? EDGES_TOT : EDGES_LEAD, 4'd0});
     write_reg(bfm, APPLY, 32'd1);
     write_reg(bfm, PWR_CTRL, {8'd0, IDLE_CYCLES, 7'd0, 1'b1});
+    if (cluster) write_reg(bfm, CLUSTER_CTRL, {25'd0, 3'(CLUSTER_WINDOW), 3'd0, 1'b1});
 
     // The TOT runs first give every channel its table, so that their hits
     // leave calibrated and the walk run's hits are corrected. The engine
@@ -281,7 +327,9 @@ module tb_power;
     counting = 1'b1;
     window_start = traffic_start + warm_cycles;
     pulses = 0;
-    if (hits) begin
+    if (cluster) begin
+      pulses = showers(traffic_start, window_start + window_cycles, rate_mhz);
+    end else if (hits) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         pulses += gen.poisson(channel, traffic_start, window_start + window_cycles, rate_mhz,
                               2000.0, 20000.0);
@@ -303,6 +351,8 @@ module tb_power;
     $dumpvars(0, dut);
     repeat (window_cycles) @(negedge clk);
     $dumpoff;
+    read_reg(bfm, CLUSTER_COUNT, formed);
+    read_reg(bfm, CLUSTER_MISSED, missed);
 
     // SANITY
     // The stream must carry headers in every run and hits only where
@@ -312,15 +362,27 @@ module tb_power;
     $display("power run %s: GATED_LO 0x%02h at the window start", run, gated[NUM_CHANNELS-1:0]);
     $display("power run %s: %0d raw hit words, %0d corrected for time walk", run, raw_hits,
              walk_hits);
+    $display(
+        "power run %s: %0d cluster words with %0d members, CLUSTER_COUNT %0d, CLUSTER_MISSED %0d",
+        run, clusters_out, members_out, formed, missed);
     if (unknown_words > 0) $fatal(1, "%0d stream words hold unknown bits", unknown_words);
     if (headers_out == 0) $fatal(1, "no frame header left the block");
-    if (hits && hits_out < pulses / 4) $fatal(1, "only %0d hit words for %0d pulses", hits_out, pulses);
+    if (hits && hits_out + members_out < pulses / 4) begin
+      $fatal(1, "only %0d hits and %0d members for %0d pulses", hits_out, members_out, pulses);
+    end
     if (!hits && hits_out != 0) $fatal(1, "%0d hit words without traffic", hits_out);
     if (tot && raw_hits != 0) $fatal(1, "%0d raw hit words after calibration", raw_hits);
     if (walk && walk_hits < hits_out / 2) begin
       $fatal(1, "only %0d of %0d hit words corrected", walk_hits, hits_out);
     end
     if (!walk && walk_hits != 0) $fatal(1, "%0d corrected hit words with walk off", walk_hits);
+    if (cluster && members_out < hits_out) begin
+      $fatal(1, "only %0d of %0d hits sent as cluster members", members_out,
+             members_out + hits_out);
+    end
+    if (!cluster && (clusters_out != 0 || formed != 0)) begin
+      $fatal(1, "%0d cluster words and %0d clusters with clustering off", clusters_out, formed);
+    end
     $display("TB PASS");
     $finish;
   end
