@@ -86,7 +86,7 @@ synth: synth-full
 # dumps the activity of a window after warm-up, and the static timing tool
 # turns the dump into power per unit.
 POWER_DIR := $(FLOW_DIR)/power
-POWER_RUNS := full half idle off tot walk
+POWER_RUNS := full half idle off tot walk cluster
 POWER_NETLIST := $(POWER_DIR)/synth/$(TOP).v
 # Units whose power each report splits into registers, clock gates, macros
 # and logic
