@@ -18,4 +18,5 @@ dv/tb/tdc_trig/tdc_trig_tests.sv
 dv/tb/tdc_power/tdc_power_tests.sv
 dv/tb/tdc_coinc/tdc_coinc_tests.sv
 dv/tb/tdc_walk/tdc_walk_tests.sv
+dv/tb/tdc_cluster64/tdc_cluster64_tests.sv
 dv/tb/tdc64/tb_tdc64.sv
