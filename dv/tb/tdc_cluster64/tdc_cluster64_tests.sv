@@ -332,6 +332,7 @@ module tdc_cluster64_tests #(
     int cluster_words;
     int members;
     int checked;
+    string state;
 
     void'($value$plusargs("CLUSTER=%d", enable));
     void'($value$plusargs("RATE=%f", rate_mhz));
@@ -358,12 +359,14 @@ module tdc_cluster64_tests #(
     check_all(last_frame, stat_sum, formed_read, missed_read);
     count_words(last_frame, words, hit_words, cluster_words, members);
     checked = env.board.matched + members;
+    if (enable != 0) state = "on";
+    else state = "off";
     $display(
         "RESULT test=cluster64 clustering=%s frames=%0d words=%0d hit_words=%0d cluster_words=%0d members=%0d saved=%0d hits=%0d checked=%0d lost=%0d trailer_lost=%0d stat_lost=%0d formed=%0d missed=%0d cluster_count=%0d cluster_missed=%0d either=%0d",
-        enable != 0 ? "on" : "off", last_frame + 1, words, hit_words, cluster_words, members,
-        members - cluster_words, checked + env.board.missing, checked, env.board.missing,
-        env.board.trailer_lost, stat_sum, env.board.clusters_formed, env.board.clusters_missed,
-        formed_read, missed_read, env.board.clusters_either);
+        state, last_frame + 1, words, hit_words, cluster_words, members, members - cluster_words,
+        checked + env.board.missing, checked, env.board.missing, env.board.trailer_lost, stat_sum,
+        env.board.clusters_formed, env.board.clusters_missed, formed_read, missed_read,
+        env.board.clusters_either);
 
     if (checked < MIN_HITS) begin
       env.fail($sformatf("%0d hits checked, fewer than %0d", checked, MIN_HITS));
