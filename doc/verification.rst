@@ -148,6 +148,15 @@ Top-level testbenches:
      - TOT hits with the correction at 4 MHz a channel on 64 channels with
        the stream ready 90% of cycles, a bank switch and a reload of the
        free bank
+   * - ``tdc_cluster64``
+     - clustering on 64 channels with every word checked against the
+       model: showers of one to four neighbouring channels at 4 MHz a
+       channel in LEAD mode with break bits set and the stream ready 90% of
+       cycles, the same traffic and seed with clustering off to count the
+       words saved, and clusters over every group boundary (runs cut at
+       channels 7 and 8, 15 and 16, and so on, with and without the unused
+       break bits) in LEAD mode and in TOT mode, where TOT traffic at
+       1.5 MHz a channel adds width sums and one saturates
    * - ``walk_measure``
      - the measurement of the correction (section Time-walk correction
        below)
