@@ -913,12 +913,27 @@ module tdc_cluster_tests #(
 
   // Showers of neighbouring channels with a random window and break bits,
   // changed at two boundaries, clustering off for one frame, and tready
-  // toggling
+  // toggling. With +TRIGGERED the readout is triggered, with windows that
+  // overlap now and then.
   task automatic test_random();
     longint last = frame_start(6);
     real width_ps = edge_mode == EDGES_TOT ? 40000.0 : 6000.0;
+    bit triggered = $test$plusargs("TRIGGERED");
     env.sink.ready_percent = 60;
-    setup(ALL_CHANNELS, edge_mode);
+    if (triggered) begin
+      cycle_list_t triggers;
+      longint cycle = frame_start(1) + 600;
+      events_expected = 1'b1;
+      frames_expected = 1'b0;
+      env.write_reg(TRIG_LAT, 32'd300);
+      env.write_reg(TRIG_WIN, 32'd500);
+      while (cycle < last) begin
+        triggers.push_back(cycle);
+        cycle += longint'($urandom_range(1500, 200));
+      end
+      start_triggers(triggers);
+    end
+    setup(ALL_CHANNELS, edge_mode, triggered);
     set_cluster(1'b1, $urandom_range(7));
     set_breaks(64'($urandom_range(255) & $urandom_range(255)));
     void'(showers(frame_start(1) + 100, last - 100, 3.0, 8, 5, width_ps));
@@ -929,7 +944,8 @@ module tdc_cluster_tests #(
     set_cluster(1'b0, $urandom_range(7));
     env.wait_count(frame_start(4) + $urandom_range(3000, 500));
     set_cluster(1'b1, $urandom_range(7));
-    finish(7);
+    env.wait_count(last + 600);
+    finish(triggered ? 0 : 7);
   endtask
 
   // Reset in mid-traffic with clusters open and slots held, a read of
