@@ -9,12 +9,14 @@ rtl/tw_encoder_half.sv
 rtl/tw_encoder.sv
 rtl/tw_edge_assembler.sv
 rtl/tw_chan_fifo.sv
+rtl/tw_cluster_match.sv
 rtl/tw_channel.sv
 rtl/tw_power_ctrl.sv
 rtl/tw_group_arbiter.sv
 rtl/tw_lookup.sv
 rtl/tw_item_cursor.sv
 rtl/tw_group_buffer.sv
+rtl/tw_cluster_accumulator.sv
 rtl/tw_group.sv
 rtl/tw_table_store.sv
 rtl/tw_cd_engine.sv
