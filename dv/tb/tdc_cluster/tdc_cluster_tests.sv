@@ -29,6 +29,8 @@ module tdc_cluster_tests #(
   bit events_expected;
   bit check_trailers;  // the stream is always ready, so trailers leave within their bound
   bit lossless = 1'b1;
+  int partial_needed;  // cluster words that must lack a lost member
+  int wordless_needed;  // clusters whose members must all be lost
   longint triggers_fired;
   longint count_from;  // last clearing write of the cluster counters
 
@@ -344,6 +346,13 @@ module tdc_cluster_tests #(
     if (events_expected) env.board.check_events(first_epoch, env.model.epoch);
     env.board.check_clusters(first_epoch, env.model.epoch);
     check_wanted();
+    if (partial_words() < partial_needed) begin
+      env.fail($sformatf("%0d cluster words lack a member, %0d expected", partial_words(), partial_needed));
+    end
+    if (env.board.clusters_unseen[MUST_FORM] < wordless_needed) begin
+      env.fail($sformatf("%0d clusters that had to form sent no word, %0d expected",
+                         env.board.clusters_unseen[MUST_FORM], wordless_needed));
+    end
     if (events_expected) check_frames_sent(last_frame);
     if (check_trailers) env.check_trailer_times(1, TRAILER_LIMIT);
     check_cluster_counters();
@@ -602,6 +611,7 @@ module tdc_cluster_tests #(
   // again once its cluster has closed
   task automatic test_second_edge();
     int window = 4;
+    int spacing = 150;  // so that the FIFOs holding two hits of a case end before the next
     longint c = frame_start(1) + 300;
     setup(ALL_CHANNELS, edge_mode);
     set_cluster(1'b1, window);
@@ -610,26 +620,26 @@ module tdc_cluster_tests #(
     pulse(2, c);
     pulse(1, c + 2);
     want(1, 2, c);
-    c += 100;
+    c += spacing;
     pulse(1, c, 150, 600.0);
     pulse(2, c);
     pulse(1, c + 2);
     pulse(0, c + 2);
     want(0, 3, c);
-    c += 100;
+    c += spacing;
     pulse(1, c);
     pulse(2, c, 150, 600.0);
     pulse(2, c + window + 1);
     pulse(3, c + window + 1);
     want(1, 2, c);
     want(2, 2, c + window + 1);
-    c += 100;
+    c += spacing;
     pulse(3, c);
     pulse(4, c, 150, 600.0);
     pulse(4, c + 1);
     pulse(5, c + 1);
     want(3, 3, c);
-    c += 100;
+    c += spacing;
     pulse(6, c, 150, 600.0);
     pulse(6, c + 2);
     pulse(7, c + 3);
@@ -1011,9 +1021,10 @@ module tdc_cluster_tests #(
   endtask
 
   // LOSSES
-  // Narrow pulses, a leading and a trailing edge in each cycle. Two records
-  // a cycle fill a FIFO that the group empties at one a cycle at most, and
-  // with clustering on every leading record also waits for its decision.
+  // Narrow pulses, a leading and a trailing edge in each cycle. With
+  // clustering on every leading record waits for its decision, which comes
+  // 20 cycles after its snapshot, so eight cycles of them fill the FIFO
+  // until the first decision.
   task automatic burst(int channel, longint first_cycle, int cycles);
     for (int k = 0; k < cycles; k++) pulse(channel, first_cycle + k, 200, 600.0);
   endtask
@@ -1058,22 +1069,23 @@ module tdc_cluster_tests #(
     setup(ALL_CHANNELS, EDGES_LEAD_TRAIL);
     set_cluster(1'b1, 7);
 
-    // Channel 0 is a member of its own one-edge clusters from c and c + 8,
-    // so its edge in c + 16 is the first that channel 1 can join
-    burst(0, c, 16);
-    pulse(0, c + 16, 200, 600.0);
-    pulse(1, c + 23, 120);
-    want(0, 2, c + 16);
+    // Channel 0 is a member of its own one-edge cluster from c to c + 7, so
+    // its edge in c + 8 is the first that channel 1 can join. Its record
+    // reaches the FIFO before the record of c can leave it.
+    burst(0, c, 8);
+    pulse(0, c + 8, 200, 600.0);
+    pulse(1, c + 15, 120);
+    want(0, 2, c + 8);
     pulse(4, c + 100);
     pulse(5, c + 103);
     want(4, 2, c + 100);
 
-    burst(0, d, 12);
-    pulse(0, d + 12, 200, 600.0);
-    pulse(1, d + 12, 120);
-    want(0, 2, d + 12);
+    burst(0, d, 8);
+    pulse(0, d + 8, 200, 600.0);
+    pulse(1, d + 8, 120);
+    want(0, 2, d + 8);
 
-    for (int channel = 0; channel < 3; channel++) burst(channel, all_lost - 12, 12);
+    for (int channel = 0; channel < 3; channel++) burst(channel, all_lost - 8, 8);
     for (int channel = 0; channel < 3; channel++) pulse(channel, all_lost, 200, 600.0);
     want(0, 3, all_lost);
     pulse(5, all_lost + 300);
@@ -1087,13 +1099,14 @@ module tdc_cluster_tests #(
     env.wait_count(frame_start(3) + 2500);
     set_breaks(64'h0);
     env.wait_count(all_lost + 100);
-    for (int channel = 0; channel < 3; channel++) allow_loss(channel, all_lost - 12, all_lost);
-    allow_loss(0, c, c + 16);
-    allow_loss(0, d, d + 12);
+    for (int channel = 0; channel < 3; channel++) allow_loss(channel, all_lost - 8, all_lost);
+    allow_loss(0, c, c + 8);
+    allow_loss(0, d, d + 8);
     env.wait_count(frame_start(5));
     env.read_reg(STAT_LOST, value);
     if (value == 0) env.fail("no hit of channel 0 lost at its full FIFO");
-    if (partial_words() < 2) env.fail($sformatf("%0d cluster words lack a member, 2 expected", partial_words()));
+    partial_needed = 2;
+    wordless_needed = 1;
     finish(6);
   endtask
 
