@@ -10,7 +10,7 @@ the power structure had its own review, which added C1 to C4, and the faults
 found while building it are R23 to R30. The coincidence trigger had its own
 review, which added K1 and K2, and so did the time-walk correction, which
 added W1 to W5. W6 was found later by reasoning about the number wrap, not
-by a review. Each row gives the failing case, its severity,
+by a review. Clustering had its own review, which added L1 to L5. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none), and the test or run
 that covers it. A test named here is a ``make test-NAME`` testbench and its
 ``+TEST`` case.
@@ -536,3 +536,100 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
      - walk (its bank-state bench starts the frame and event numbers just
        before the wrap); walk_bank proof with numbers that start anywhere
        and wrap
+   * - L1
+     - LEAD, W = 3. Channel 4 opens a cluster in cycle 100 and channel 5
+       joins in 101, but channel 5's FIFO is full and its record is
+       dropped. Decisions matched to records in order then hand the
+       member decision to channel 5's next record, which vanishes into a
+       cluster it never belonged to, and every later decision of the
+       channel is one record off. Skipping the decision instead leaves the
+       slot waiting for ever, and the group never passes the frame end.
+     - High
+     - Each channel pairs its n-th waiting record with its n-th decision,
+       whether the record was kept, dropped by the FIFO's full test or
+       dropped as a third record of a snapshot, and whether the decision
+       comes first (an open pulse) or the record does. A dropped member
+       is reported to its slot, and a member dropped later by the age
+       limit or the full-buffer rule is reported the same way, so the slot
+       waits for one member fewer.
+     - tdc_cluster lost_members (members lost at a full FIFO before and
+       after their cluster closed, every later hit of the channel checked,
+       a cluster with every member lost); cluster proof (a tracked member
+       dropped at its FIFO is counted lost and never sent)
+   * - L2
+     - Triggered overload with the buffer full of live hits and the
+       arbiter stalled. A slot holds an absorbed member inside the oldest
+       open window and the other member ages out at its FIFO head. The
+       slot completes but its entry has no buffer place, so the span never
+       passes the window end and the group is dead.
+     - High
+     - A slot holds one buffer place from its first absorbed member until
+       its entry is written, and the buffer's ready test counts held
+       places, so a completed entry always finds its place. A completed
+       entry that meets a passing hit holds new records out of the lookup
+       until it is written.
+     - tdc_cluster overload (TRIG_LAT 5750, showers above the lossless
+       limit and a stall, members dropped at the full buffer, every loss
+       counted, no hang); group_buffer held runs (held places in the
+       ready test)
+   * - L3
+     - The enable changes at a boundary B. An edge of B - 2 reaches the
+       group after B, so its flag is taken under one setting and its record
+       judged under the other. Its unused decision shifts the channel's
+       later records, or records from before B wait for decisions that
+       never come.
+     - High
+     - The enable travels with the snapshot like every front-end setting,
+       so an edge's flag and its record are judged by the same snapshot.
+       Each flag with clustering on gets exactly one decision, and the
+       finder and slots keep running until they have drained.
+     - tdc_cluster enable_switch_lead and enable_switch_tot (the enable
+       set and cleared at boundaries with edges on both sides)
+   * - L4
+     - An event closes at its deadline while the buffer holds a cluster
+       entry of channels 8 to 10 whose channel 9 member was lost. One lost
+       bit cannot say that two hits are now lost, and a cluster whose
+       members were all lost would still write an entry with no time.
+     - Medium
+     - The slot and the entry keep the mask of the members that arrived,
+       and a drain counts one lost hit per mask bit against that member's
+       channel. A slot with no arrived member is freed without a write.
+     - tdc_cluster stall_drain (entries drained after their frame's
+       close, lost counts per channel) and lost_members (a cluster with
+       every member lost sends no word)
+   * - L5
+     - TRIGGERED to TRIGGERLESS at B with channel 2 at B - 2 and channel 3
+       at B + 1. Channel 3 joins the cluster stamped B - 2, which the new
+       frame's scan skips and the old windows do not cover, so its hit
+       leaves nowhere and is not counted.
+     - Medium
+     - A boundary at which any setting becomes active closes every open
+       cluster after cycle B - 1, so no cluster holds edges from both
+       sides.
+     - tdc_cluster readout_switch (readout mode and TRIG_LAT changed with
+       clusters straddling the boundary), boundaries and boundaries_tot
+       (boundaries with and without a setting change)
+
+Where the specification states the plan differently
+---------------------------------------------------
+
+The clustering rules of the plan hold, and the specification states three
+details differently:
+
+- The plan gives every decision D_CLUSTER cycles after the cluster's first
+  edge at most. The finder instead delivers each edge's decision a fixed
+  20 cycles after that edge's own snapshot, whatever the cluster. A
+  channel's decisions then come one a cycle at most and always in the
+  order of its records, and the wait of a record is the same for every
+  edge.
+- The plan reports a record dropped before its decision to the finder
+  beside its flag. In TOT mode a short pulse's record can be dropped after
+  its flag but before its decision, so the channel pairs records and
+  decisions itself (L1) and reports every dropped member to its slot,
+  before or after the close alike. The slot then waits for one member
+  fewer, as the plan intends.
+- When a slot becomes free depends on the arbitration of the group's
+  FIFOs, so the specification bounds it (held for every cluster closing
+  in the ten cycles after its own, free again within 64 cycles of its
+  close while the group is not congested) and leaves the cases between
+  open, with CLUSTER_COUNT and CLUSTER_MISSED saying which way each went.
