@@ -1067,7 +1067,9 @@ A cluster word belongs to the frame or event of its earliest member's
 cycle e: a frame holds the cluster words whose earliest member lies in
 the frame, and an event those whose earliest member lies in its window, so
 a cluster word can hold members outside the window. A cluster word lying in
-several windows is sent once in each of their events, identical in each.
+several windows is sent once in each of their events, with the same fields
+in each but the coarse field, which is the offset from each window's
+start.
 Cluster words count in the trailer's word count and CRC like hit words.
 They pass the time-walk unit unchanged, so a cluster's time is never
 walk-corrected, and WALK and BEFORE have no place in the word.
