@@ -7,15 +7,17 @@ delay line is an analog macro outside the block that delivers one registered
 stamps them with a common coarse count, converts tap positions into fine
 times through per-channel calibration tables, and sends hit words in frames
 or trigger events on a 64-bit AXI4-Stream. Triggers come from a pin or
-from coincidences between channel pairs, and the leading time of a TOT hit
-can be corrected for time walk by a programmable function of its width. A
+from coincidences between channel pairs, the leading time of a TOT hit
+can be corrected for time walk by a programmable function of its width, and
+the hits of neighbouring channels can be replaced by one cluster word. A
 host configures it over APB4.
 Everything runs on one 575 MHz clock, and the reference flow is ASAP7.
 
-This is release 1.0 with the first two later features, the coincidence
-trigger and time-walk correction, and rounded calibration tables. Every
-feature of release 1.0 is built, the later features after the first two
-are not, and no data corruption or hang is known. The targets that are missed stand in the known issues at the end.
+This is release 1.0 with the first three later features, the coincidence
+trigger, time-walk correction and clustering of neighbouring channels, and
+rounded calibration tables. Every feature of release 1.0 is built, the
+multi-lane output link and triple-redundant configuration are not, and no
+data corruption or hang is known. The targets that are missed stand in the known issues at the end.
 
 | Document | Contents |
 |----------|----------|
@@ -31,15 +33,16 @@ are not, and no data corruption or hang is known. The targets that are missed st
 
 ```
  i_tdl_snapshot ─► encoder ─► edge assembler ─► channel FIFO ─┐  x8 a group
-                                                               ▼
-                                   group arbiter ─► lookup ─► group buffer ─┐  x8 groups
-                                                     ▲  │                   │
-                                                     │  ▼                   ▼
-                                        table store ◄─ code-density   frame merger
-                                    (65 tables, 1 spare)  engine            │
-                                                                            ▼
-                                                           time-walk correction ◄─ two table banks
-                                                                            │
+                                   │ flags             ▲ decisions
+                                   └─► cluster finder ─┘   ▼
+                                   group arbiter ─► lookup ─► cluster slots ─► group buffer ─┐
+                                                     ▲  │                                    │
+                                                     │  ▼                    x8 groups       ▼
+                                        table store ◄─ code-density                   frame merger
+                                    (65 tables, 1 spare)  engine                             │
+                                                                                             ▼
+                                                                            time-walk correction ◄─ two table banks
+                                                                                             │
  leading-edge flags of every group ─► coincidence unit ─► o_coinc
                                               │ internal triggers
  i_trigger ─► sync, trigger queue ◄───────────┘
@@ -88,6 +91,12 @@ are not, and no data corruption or hang is known. The targets that are missed st
   width, 32 segments per channel, in two table banks that the host
   reprograms while the other is in force. The unit adds six cycles of
   latency and never takes a stream cycle.
+- Clustering of neighbouring channels within a group of eight: edges of
+  neighbouring channels within a window of 0 to 7 cycles, cut where
+  CLUSTER_BREAK says, leave as one cluster word with the first channel,
+  size, the earliest member's time, the summed TOT width and the mask of
+  the members that arrived. Four slots a group, every loss counted per
+  member, CLUSTER_COUNT and CLUSTER_MISSED.
 - Frame and event headers with 40-bit numbers, trailers with hit count,
   lost count and CRC-32, and a registered skid buffer on the stream.
 - APB4 register block with shadow configuration applied at frame
@@ -166,6 +175,9 @@ specification states are in the [interface specification](doc/interface.rst).
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction, the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows: 60 killed, 6 proved equivalent, 1 waived (d10-01 proved in a later run of its own) | `make mutants` |
+| Clustering, 64 channels, clustered Poisson 4 MHz a channel, LEAD, stream ready 90% | every word matched, every loss counted | 6,233 words sent against 10,927 for the same traffic with clustering off (43% fewer), 3,129 cluster words carrying 7,823 hits, none lost | `make test-tdc_cluster64` (cluster64, cluster64_off) |
+| Clustering, 8 channels, the cases of the specification | every word matched against the model | 26 of 26 runs in both simulators | `make test-tdc_cluster` |
+| Cluster finder against an independent model of the rules, 8, 2 and 1 channels | every output matched cycle by cycle | 28 of 28 runs in both simulators | `make test-cluster_finder`, `test-cluster_finder_two`, `test-cluster_finder_one` |
 | `make ci` on eight cores | half an hour | not measured on an idle machine; 83 minutes on a clean clone while other jobs loaded the machine (load average 10 to 35), 633 of 634 checks passing, the one failure the d10-01 proof at its time limit, since proved under the context's readout assumption | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
 
@@ -174,10 +186,17 @@ specification states are in the [interface specification](doc/interface.rst).
 Each missed target names its row of the measured results, which holds the
 figure.
 
-- The last three later features of the statement of work (clustering of
-  neighbouring channels, a multi-lane output link and triple-redundant
-  configuration) are not built yet, because they come one at a time, each
-  with its tests and sign-off.
+- The last two later features of the statement of work (a multi-lane
+  output link and triple-redundant configuration) are not built yet,
+  because they come one at a time, each with its tests and sign-off.
+- The calibrated-time rule for a cluster's earliest member is not
+  exercised by any committed test, because no calibration table is swapped
+  in within the clustering runs, so every member there is RAW and the RAW
+  rule decides.
+- Where a group's FIFOs may hold two hits or its buffer may be full, the
+  specification leaves open whether a closing cluster finds a free slot,
+  so in the random, stall and overload runs of `tdc_cluster` many clusters
+  are checked only for a consistent outcome and counters.
 - Timing by ideal clocks is still missed at 64 channels (Measured
   results), on a group buffer's ready into the lookup's oldest stamp
   (-199.2 ps), a group buffer's window pointers, an assembler's window
