@@ -10,9 +10,9 @@ its log excerpts are described in Tools.
 Synthesis
 ---------
 
-Both runs below are of the final RTL. The worst and total slack of each
-build and the layout estimate are given in Tewkesbury-TDC, section Measured
-results.
+Both runs below are of the clustering release. The eight-channel run is the
+synthesis step of ``make pnr``, with four threads. The previous release's
+figures, before clustering, are given beside them.
 
 .. list-table::
    :header-rows: 1
@@ -21,31 +21,31 @@ results.
      - 64 channels (``make synth``)
      - 8 channels (``make synth-layout``)
    * - Cells
-     - 772,559
-     - 116,847
+     - 856,239 (772,559 before)
+     - 126,250 (116,847 before)
    * - Registers
-     - 152,789
-     - 25,818
+     - 167,225 (152,789 before)
+     - 27,762 (25,818 before)
    * - Area (um^2)
-     - 153,296
-     - 23,638
+     - 163,686 (153,296 before)
+     - 24,947 (23,638 before)
    * - Register bits behind clock gates
+     - 98.7%
      - 98.6%
-     - 98.5%
-   * - Worst / total slack by ideal clocks, tree of the time-walk release
-       before the timing work below
-     - -100.8 / -8,961 ps (269 failing endpoints)
-     - -50.8 / -753 ps (19 failing endpoints)
-   * - The same, after the first five changes below
-     - -100.6 / -2,538 ps (133 failing endpoints)
-     - -37.7 / -432 ps (12 failing endpoints)
-   * - The same, with the cluster fields in the package, before the last
-       two changes below
-     - -100.7 / -12,395 ps (634 failing endpoints)
-     - -32.8 / -875 ps (45 failing endpoints)
-   * - The same, final RTL
+   * - Worst / total slack by ideal clocks
+     - -70.8 / -1,650 ps (43 failing endpoints)
+     - -22.7 / -108 ps (6 failing endpoints)
+   * - The same, before clustering
      - -199.2 / -17,258 ps (257 failing endpoints)
      - +35.0 ps (no failing endpoint)
+   * - Layout estimate
+     - met by 5 ps (6 ps before)
+     - met by 6 ps (12 ps before)
+
+Clustering adds 83,680 cells and 14,436 registers at 64 channels, and 9,403
+cells and 1,944 registers at eight. Every register of the cluster finder,
+the cluster accumulator and the decision matchers is behind a clock gate.
+The 64-channel run took 12 minutes and 6.7 GB on two threads.
 
 The arbiter keeps eight copies of its count at 64 channels, one a group,
 which we counted in the netlist.
@@ -58,7 +58,7 @@ so nets of high fan-out dominate them, and the eight-channel layout meets
 the clock at both corners. How we read the two figures of a run is given in
 Tools, section Timing.
 
-These changes took away the families that led before:
+These changes of earlier releases took away the families that led before:
 
 - The register block takes a transfer's kind, write data and strobes in
   its setup cycle, so no APB input reaches a counter, an enable or a clock
@@ -76,38 +76,104 @@ These changes took away the families that led before:
 - Every item cursor keeps the frame after next in a register, so that a
   close only selects the next frame number. The increments of a queue
   item's number start at the item register and share no adder with the
-  close. The merger's close cursor had the worst path at 64 channels, a
-  40-bit increment behind the item's compare.
+  close.
 - The trigger unit reads the entry at its release pointer a cycle ahead,
   at both places that the pointer can take and with that cycle's push and
   clip applied, so the release compare starts at a register rather than
-  behind the queue's read mux (all 12 endpoints at eight channels).
+  behind the queue's read mux.
 
-At 64 channels 257 endpoints still fail, none in the trigger unit, the
-cursors or the time-walk unit:
+The endpoints that fail in the clustering release are these, each family a
+start and an end register with the indices stripped:
 
-- 80 start at a group buffer's ready flag and end at the lookup's oldest
-  stamp, through nets of up to 57 loads and a compare built as a ripple
-  (-199.2 ps, the worst path). 32 more reach the same stamp from its valid
-  flag (-37.1 ps).
-- 58 start at a group buffer's window read pointer and end at its end
-  pointer (-136.6 ps).
-- 5 start at an edge assembler's configuration and end at its window flags
-  (-132.1 ps).
-- 79 start at a group's arbiter count and end at the first stage of the
-  oldest-stamp tree (-36.5 ps).
-- 2 are the register block's trigger count and 1 the power controller's
-  shared state (-22.2 ps and less).
+.. list-table::
+   :header-rows: 1
 
-At eight channels no endpoint fails, with +35.0 ps of worst slack.
+   * - Build
+     - Start
+     - End
+     - Worst (ps)
+     - Endpoints
+     - Total (ps)
+   * - 64
+     - ``u_finder.close_link_r``
+     - ``u_accumulator.sum_r``
+     - -70.8
+     - 14
+     - -630
+   * - 64
+     - ``u_finder.close_link_r``
+     - two inserted clock gates of ``u_accumulator.pending_r``
+     - -66.3
+     - 2
+     - -68
+   * - 64
+     - ``u_finder.close_link_r``
+     - ``u_accumulator.flags_r``
+     - -58.8
+     - 3
+     - -176
+   * - 64
+     - ``u_finder.close_link_r``
+     - ``u_accumulator.pending_r``
+     - -49.5
+     - 4
+     - -164
+   * - 64
+     - ``u_buffer.win_rd_r``
+     - ``u_buffer.end_ptr_r``
+     - -41.1
+     - 11
+     - -451
+   * - 64
+     - ``lost_inc_r`` (top level)
+     - ``u_regs.lost_count_r``
+     - -36.7
+     - 6
+     - -113
+   * - 64
+     - ``u_assembler.cfg_a``
+     - ``u_assembler.in_window_r``
+     - -25.2
+     - 3
+     - -48
+   * - 8
+     - ``i_paddr``
+     - ``u_regs.sel_r``
+     - -22.7
+     - 6
+     - -108
 
-Runs of two trees that differ by a few lines in one unit moved the worst
-slack of unchanged units by up to 100 ps, so these figures are noisy. The
-last two changes touched neither the lookup nor the group buffer's ready,
-yet the family between them went from -27.0 ps to -199.2 ps, and the
-arbiter's count into the FIFO heads (212 endpoints, -55.1 ps) passed. The
-layout estimate meets the clock by 6 ps at 64 channels and by 12 ps at
-eight, and the last routed layout met it by 105.8 ps at WC.
+The first four families are one path, and they are the only failing paths
+that touch the clustering units. All 23 endpoints are in group 2, and all
+start at ``g_group[2].u_group.u_finder.close_link_r[2]``. They end at
+``g_group[2].u_group.u_accumulator`` in 14 bits of ``sum_r`` between 48
+and 71, ``flags_r[8:6]``, ``pending_r[11:8]`` and the gates
+``clockgate$_4273`` and ``clockgate$_4274`` in front of ``pending_r``. The
+worst path runs through 17 cells: a full adder whose carry input takes
+283 ps at a slew of 366 ps, then an OR5 with 15 loads and an inverter with
+28 loads (237 ps) into the AO33 at the register's input. The same path
+meets in the other seven groups, whose RTL is the same, so its margin is
+small in every group and negative where synthesis mapped it this way.
+
+No failing path passes through a decision matcher (``u_match``), through a
+channel head's cluster decision into the arbiter, or through the
+accumulator's held count into the group buffer, in either build.
+
+The other families are those of earlier rounds. The window pointer family
+is in group 3, and the assembler family in group 0 channels 6 and 7 and
+group 5 channel 6. The lost-hit increments reach the counters of channels
+30, 50 and 60 in the register block. At eight channels only the APB select
+fails, from ``i_paddr[4]`` into ``sel_r[5:0]``, which met by 35 ps before
+clustering and fails on the same select logic as in the time-walk release.
+
+The lookup's oldest stamp (-199.2 ps before), the arbiter's count into the
+oldest-stamp tree, the register block's trigger count and the power
+controller's shared state no longer fail, which we did not trace. Runs of
+two trees that differ in one unit have moved
+the worst slack of unchanged units by up to 170 ps, so these figures are
+noisy. The latest path of the layout estimate runs from ``i_rst_n`` to
+``o_pslverr`` at 64 channels and from a group's power controller state to
+an encoder's count at eight.
 
 Layout
 ------
@@ -161,37 +227,57 @@ clock is ideal. Signoff reads the unchanged SDC.
 Results
 ~~~~~~~
 
-The slacks, the router's violations, the equivalence check and the gate
-runs are given in Tewkesbury-TDC, section Measured results. The run also
-gave these figures:
+The clustering release routed on this floorplan and these settings
+unchanged. The slacks, the router's violations, the equivalence check and
+the gate runs are given in Tewkesbury-TDC, section Measured results. The
+run also gave these figures, beside those of the run before clustering:
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result
-   * - Utilization of the core
-     - 44.4% (19,582 um^2 of cells, 5,919 um^2 of macros)
+     - Clustering release
+     - Before clustering
+   * - Cells from synthesis
+     - 126,250 (27,762 registers)
+     - 115,262
    * - Cells after layout
-     - 143,269 standard cells (305,383 instances with taps, fill left out)
+     - 158,887 standard cells (323,690 instances with taps, fill left out)
+     - 143,269 (305,383)
+   * - Utilization of the core
+     - 47.6% (21,436 um^2 of cells, 5,919 um^2 of macros)
+     - 44.4% (19,582 um^2 of cells)
    * - Hold buffers
-     - 6,264 (4,006 after the clock tree, 2,258 after global route)
+     - 8,897 (6,155 after the clock tree, 2,742 after global route)
+     - 6,264 (4,006 and 2,258)
+   * - Router violations
+     - 0 (11,883 in the first round, 37 in the fifth)
+     - 0
    * - Worst hold slack at an output port, BC
+     - +33.1 ps
      - +54 ps
 
-The same RTL with the earlier settings (50 ps of hold margin everywhere)
-took 22,797 + 2,387 = 25,184 hold buffers by a run to global route. About
-half of the saving is the margin and half a shallower clock tree in this
-run (459 ps of latency at WC against 541 ps). About 3,200 of the 6,264
-buffers sit on logic fed by ``i_tdl_snapshot``, whose paths end with
-+67 ps of hold slack at WC and +176 ps at BC. The snapshot is launched by an
-ideal clock at the same latency at both corners, while the encoder's
-registers are clocked through a tree whose delay changes with the corner,
-so those paths are over-repaired. The right launch time is the delay line
-macro's own clock insertion, which the interface budget does not yet state.
+The worst setup path at WC runs from ``i_paddr[4]`` to ``u_regs.sel_r[0]``,
+the APB select that fails by ideal clocks in synthesis. The worst hold path
+at BC runs from ``u_buffer.in_hit_r[25]`` of group 0 into row 2 of its RAM,
+and the worst at an output port from ``u_regs.active_apply_r[24]`` to
+``o_tdl_enable[0]``. The equivalence check proved ``6_final.v`` equal to
+the RTL in 82 s with 4.0 GB.
 
-The final run took 16 minutes on four cores of a shared machine, from
-synthesis to the end of the equivalence check.
+In the run before clustering, about 3,200 of the hold buffers sat on logic
+fed by ``i_tdl_snapshot``, whose paths ended with +67 ps of hold slack at
+WC and +176 ps at BC. The snapshot is
+launched by an ideal clock at the same latency at both corners, while the
+encoder's registers are clocked through a tree whose delay changes with
+the corner, so those paths are over-repaired. The right launch time is the
+delay line macro's own clock insertion, which the interface budget does
+not yet state.
+
+The run took 14 minutes on four cores of a shared machine at a load
+average of 10 to 19, from synthesis to the end of the equivalence check:
+synthesis 1.5, floorplan and placement 4, clock tree synthesis and its
+repair 3.6, global and detailed routing 2.2, and the equivalence check with
+its reference 1.4.
 
 Power
 -----
@@ -206,10 +292,12 @@ configuration takes effect. The tool commands are given in Tools, section
 Power.
 
 Every run sets PWR_CTRL.idle_gate with idle_cycles at 64 and leaves
-COINC_CTRL.source at EXTERNAL. The runs without hits read GATED_LO at the
-window start and fail unless every channel's gate is closed. The first four
-runs keep the stimulus and window of release 1.0. No table is complete
-within these four runs, so their hits leave RAW.
+COINC_CTRL.source at EXTERNAL. Every run but cluster leaves clustering off,
+and fails if a cluster word leaves or CLUSTER_COUNT is not zero after the
+window. The runs without hits read GATED_LO at the window start and fail
+unless every channel's gate is closed. The first four runs keep the
+stimulus and window of release 1.0. No table is complete within these four
+runs or the cluster run, so their hits leave RAW.
 
 The tot and walk runs send the same Poisson pulses in TOT mode, with
 calibrated hits, so that the time-walk correction has words to correct:
@@ -224,13 +312,30 @@ calibrated hits, so that the time-walk correction has words to correct:
   unless at least half of its hit words carry WALK, and the others fail if
   any does. In the walk run all 200 hit words of the traffic were corrected.
 
+The cluster run sends showers over neighbouring channels in LEAD mode at
+full resolution, with clustering on:
+
+- CLUSTER_CTRL is written with the other settings (enable, a window of two
+  cycles, no CLUSTER_BREAK bit), so it takes effect at the first frame
+  boundary.
+- Each shower, at a Poisson time, fires a run of two to four neighbouring
+  channels, drawn at random within the group. Each edge lies within two
+  clock periods of the shower's time, and the pulses are 2 to 20 ns wide as
+  in the full run. The shower rate gives the eight channels a mean of
+  8 MHz each.
+- The run fails unless at least half of the traffic's hits leave as members
+  of cluster words. In the window 61 cluster words carried 182 members and
+  3 hits left as hit words. CLUSTER_COUNT read 62 and CLUSTER_MISSED 0.
+- 187 pulses were placed against 206 in the full run, because a channel
+  that is still inside a pulse refuses the next one.
+
 Runs
 ~~~~
 
-All figures are of the final RTL. The requirement's figure is the total
-with the macros, and the ratios against the two targets are given in
+All figures are of the clustering release. The requirement's figure is the
+total with the macros, and the ratios against the two targets are given in
 Tewkesbury-TDC, section Measured results. The before columns are the same
-runs of the release before the idle power work.
+runs of the release before clustering.
 
 .. list-table::
    :header-rows: 1
@@ -241,40 +346,42 @@ runs of the release before the idle power work.
      - Cells, before / now (mW)
    * - full
      - Poisson pulses at 8 MHz on every channel, full resolution, LEAD
-     - 7.617 / 6.326
-     - 4.961 / 3.671
+     - 6.326 / 6.489
+     - 3.671 / 3.836
    * - half
      - the same in half resolution
-     - 7.147 / 5.860
-     - 4.492 / 3.205
+     - 5.860 / 6.024
+     - 3.205 / 3.370
    * - idle
      - every channel enabled, no hits
-     - 3.579 / 2.917
-     - 1.252 / 0.590
+     - 2.917 / 2.927
+     - 0.590 / 0.601
    * - off
      - every channel disabled
-     - 3.559 / 2.897
-     - 1.233 / 0.570
+     - 2.897 / 2.908
+     - 0.570 / 0.581
    * - tot
      - the full run's pulses in TOT mode, calibrated, MODE.walk clear
-     - 8.078 / 6.885
-     - 5.072 / 3.879
+     - 6.885 / 7.056
+     - 3.879 / 4.053
    * - walk
      - the same with MODE.walk set
-     - 8.255 / 7.069
-     - 5.094 / 3.908
+     - 7.069 / 7.238
+     - 3.908 / 4.082
+   * - cluster
+     - showers of two to four neighbouring channels, 8 MHz a channel on
+       average, LEAD, clustering on with a window of two cycles
+     - 6.571
+     - 4.120
 
-Idle draws 0.161 of the full run's cells and 0.461 with the macros. Half
-resolution draws 0.873 of the cells and 0.926 with the macros. The 18
+Idle draws 0.157 of the full run's cells and 0.451 with the macros. Half
+resolution draws 0.879 of the cells and 0.928 with the macros. The 18
 macros draw 2.327 mW idle (2.32 mW of it their leakage of 129 uW each,
-whatever their size), which alone is 0.37 of the full total. Release 1.0
-measured 7.618 mW (full), 7.148 (half), 3.137 (idle) and 3.118 (off) with
-the same stimulus.
+whatever their size), which alone is 0.36 of the full total.
 
-Per unit (mW). The before columns are the same runs of the release
-before this work, which reported the encoder's odd halves with their gates
-and the named clock gates together (0.454 and 0.393 mW in the full run),
-and had no row for the code-density engine's own cells:
+Per unit (mW). The before columns are the full and idle runs of the
+release before clustering, repeated on that tree (a scratch copy that is
+not part of the product), where they gave 6.326 and 2.917 mW again:
 
 .. list-table::
    :header-rows: 1
@@ -288,91 +395,132 @@ and had no row for the code-density engine's own cells:
      - off
      - tot
      - walk
+     - cluster
    * - encoder shared part (8 channels)
-     - 1.019
      - 0.256
+     - 0.255
      - 0.005
      - 0.005
-     - 0.229
+     - 0.227
      - 0.003
-     - 0.254
-     - 0.254
+     - 0.253
+     - 0.253
+     - 0.259
    * - encoder even halves
-     - 0.538
      - 0.511
+     - 0.509
      - 0.005
      - 0.005
-     - 0.510
+     - 0.509
      - 0.003
-     - 0.509
-     - 0.509
+     - 0.507
+     - 0.507
+     - 0.515
    * - encoder odd halves
-     - 
      - 0.307
-     - 
+     - 0.305
+     - 0.004
      - 0.004
      - 0.007
-     - 0.002
-     - 0.307
-     - 0.307
+     - 0.003
+     - 0.306
+     - 0.306
+     - 0.329
    * - edge assemblers
-     - 0.701
      - 0.669
-     - 0.027
+     - 0.673
      - 0.026
-     - 0.667
-     - 0.026
-     - 0.681
-     - 0.682
+     - 0.025
+     - 0.671
+     - 0.025
+     - 0.684
+     - 0.685
+     - 0.679
    * - channel FIFOs
-     - 0.142
      - 0.140
+     - 0.144
      - 0.003
-     - 0.003
-     - 0.140
      - 0.003
      - 0.144
-     - 0.144
+     - 0.003
+     - 0.149
+     - 0.149
+     - 0.151
+   * - decision matchers
+     -
+     - 0.001
+     -
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.031
+   * - cluster finder
+     -
+     - 0.001
+     -
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.001
+     - 0.244
+   * - cluster accumulator
+     -
+     - 0.129
+     -
+     - 0.001
+     - 0.129
+     - 0.001
+     - 0.130
+     - 0.130
+     - 0.151
    * - RAM macros (tables, group buffers, time-walk banks)
-     - 2.231
      - 2.232
-     - 1.939
+     - 2.230
      - 1.940
-     - 2.232
      - 1.940
-     - 2.554
-     - 2.708
+     - 2.230
+     - 1.940
+     - 2.551
+     - 2.704
+     - 2.046
    * - calibration histogram (three macros)
-     - 0.427
      - 0.426
-     - 0.390
+     - 0.426
+     - 0.388
      - 0.388
      - 0.426
      - 0.388
      - 0.455
      - 0.455
+     - 0.407
    * - group buffer
-     - 0.433
      - 0.296
-     - 0.357
+     - 0.292
      - 0.133
-     - 0.295
-     - 0.133
-     - 0.315
-     - 0.315
+     - 0.134
+     - 0.292
+     - 0.134
+     - 0.312
+     - 0.312
+     - 0.217
    * - arbiter
-     - 0.270
      - 0.179
-     - 0.229
+     - 0.181
      - 0.092
-     - 0.179
-     - 0.092
-     - 0.265
-     - 0.265
+     - 0.091
+     - 0.181
+     - 0.091
+     - 0.267
+     - 0.267
+     - 0.217
    * - trigger unit
-     - 0.225
      - 0.027
-     - 0.225
+     - 0.027
+     - 0.027
+     - 0.027
      - 0.027
      - 0.027
      - 0.027
@@ -380,49 +528,54 @@ and had no row for the code-density engine's own cells:
      - 0.027
    * - lookup
      - 0.163
-     - 0.163
+     - 0.179
      - 0.001
      - 0.001
-     - 0.163
+     - 0.179
      - 0.001
-     - 0.204
-     - 0.204
+     - 0.229
+     - 0.229
+     - 0.164
    * - power controller
-     - 0.176
      - 0.120
-     - 0.090
+     - 0.120
+     - 0.001
      - 0.001
      - 0.120
      - 0.001
      - 0.121
      - 0.121
+     - 0.131
    * - register block
-     - 0.060
      - 0.063
-     - 0.060
+     - 0.065
      - 0.063
-     - 0.063
-     - 0.063
-     - 0.063
-     - 0.063
+     - 0.065
+     - 0.065
+     - 0.065
+     - 0.065
+     - 0.065
+     - 0.067
    * - code-density engine
-     - 
      - 0.026
-     - 
+     - 0.026
      - 0.022
-     - 0.026
+     - 0.022
+     - 0.025
      - 0.009
      - 0.027
      - 0.027
+     - 0.024
    * - time-walk unit, cells
-     - 0.064
      - 0.075
-     - 0.028
+     - 0.075
+     - 0.032
      - 0.032
      - 0.075
      - 0.032
      - 0.088
-     - 0.117
+     - 0.116
+     - 0.050
    * - time-walk bank state
      - 0.007
      - 0.007
@@ -432,56 +585,111 @@ and had no row for the code-density engine's own cells:
      - 0.007
      - 0.008
      - 0.008
+     - 0.007
+   * - item cursors (three)
+     - 0.010
+     - 0.014
+     - 0.010
+     - 0.014
+     - 0.014
+     - 0.014
+     - 0.014
+     - 0.014
+     - 0.014
    * - merger
      - 0.028
      - 0.028
-     - 0.019
+     - 0.018
      - 0.018
      - 0.028
      - 0.018
-     - 0.031
-     - 0.031
+     - 0.032
+     - 0.032
+     - 0.023
    * - formatter
      - 0.043
      - 0.043
      - 0.008
      - 0.008
-     - 0.042
+     - 0.043
      - 0.008
      - 0.051
      - 0.050
+     - 0.022
    * - clock gate wrappers (every named gate)
-     - 
      - 0.624
-     - 
-     - 0.013
-     - 0.487
-     - 0.013
-     - 0.629
      - 0.630
+     - 0.013
+     - 0.013
+     - 0.494
+     - 0.014
+     - 0.636
+     - 0.637
+     - 0.664
 
-The full run fell by 1.29 mW, of which 0.76 mW is the encoder's
-configuration stages, now behind a gate of their own, and 0.20 mW the
-trigger unit's queue. Idle fell by 0.66 mW: the group buffer's index,
-windows and read stages (0.22 mW), the trigger unit (0.20 mW), the
-arbiter's oldest-stamp tree (0.14 mW) and the power controller (0.09 mW).
-These registers still load in an idle cycle, because their values follow
-the coarse count: the arbiter's count chain beside the ages and its oldest
-stamp (0.09 mW with their gates), the group buffer's input count and
-oldest stamps (56 flops) and its scan pointers, and the code-density
-engine's timeout count while it waits for codes. The histogram's idle
-0.388 mW is the leakage of its three macros.
 
-The tot run differs from the full run in more than the edge mode. Its hits
-are calibrated, each TOT hit reads two codes from the table RAMs and the
-histogram, and its window lies in a later frame, so it is compared with the
-walk run only. Half resolution saves 0.47 mW, almost all of it in the odd
-halves. The saving of half resolution lies mostly in the delay line and its
-sampling flops, outside this netlist, and the back end handles the same
-hits in both resolutions.
+Half resolution saves 0.47 mW, almost all of it in the odd halves. The
+saving of half resolution lies mostly in the delay line and its sampling
+flops, outside this netlist, and the back end handles the same hits in
+both resolutions. The tot run differs from the full run in more than the
+edge mode. Its hits are calibrated, each TOT hit reads two codes from the
+table RAMs and the histogram, and its window lies in a later frame, so it
+is compared with the walk run only.
 
-The six runs stay outside CI, because each takes many minutes in the static
-timing tool.
+The gated registers that still load in an idle cycle, because their values
+follow the coarse count, are the arbiter's count chain beside the ages and
+its oldest stamp, the group buffer's input count, oldest stamps and scan
+pointers, and the code-density engine's timeout count while it waits for
+codes. The histogram's idle 0.388 mW is the leakage of its three macros.
+
+The seven runs stay outside CI, because each takes minutes in the static
+timing tool (5 to 13 minutes each on a shared machine, two at a time).
+
+Clustering off
+~~~~~~~~~~~~~~
+
+With clustering off, the runs with hits rise by 0.163 to 0.171 mW, and the
+runs without hits by 0.011 mW. This is more than the added cells' leakage
+(1.4 uW over the netlist, 1.0 uW of it in the three clustering units), so
+clustering is not free while it is off. Most of the rise is in the cluster
+accumulator:
+
+- The accumulator draws 0.129 mW in the full run, 0.054 mW in its
+  registers and 0.073 mW at its 70 inserted clock gates. The activity
+  file shows that none of its registers loads in the window and that every
+  gated clock stays still. The gates' clock pins take the group clock in
+  every cycle that the group is awake, and the D pins of 192 of its 502
+  registers follow the lookup's hit bus, which passes through the unit to
+  the group buffer. Idle, with the group gate closed, the unit draws
+  0.6 uW.
+- The lookup draws 0.016 mW more, because each converted hit now carries
+  its cluster decision. The channel FIFOs, edge assemblers, arbiter and
+  named gates add 0.002 to 0.007 mW each with hits, because every record
+  now carries its cluster flags.
+- Without hits, the three item cursors draw 1.3 to 1.4 uW more each, the
+  register block 1.9 uW more for the cluster registers and the top level's
+  own cells 1.9 uW more. Idle, the finder,
+  the accumulator and the decision matchers draw 0.7, 0.6 and 0.8 uW,
+  against 0.2, 0.3 and 0.4 uW of leakage. The cursors changed with the
+  timing work after the previous release's power figures were taken, not
+  with clustering.
+
+A gate of the accumulator's own, closed while no slot is allocated and no
+write is pending, would remove the part at the gates. Holding the inputs of
+the slot registers while no member arrives would remove most of the part in
+the registers. Both are RTL changes in the clustering units and are not
+made here.
+
+Clustering on
+~~~~~~~~~~~~~
+
+The cluster run draws 6.571 mW, 0.082 mW more than the full run at a
+similar rate, and its cells 0.284 mW more. The finder draws 0.244 mW, the
+accumulator 0.152 mW and the decision matchers 0.031 mW. The RAM macros
+draw 0.184 mW less and the group buffer 0.076 mW less, because 64 words
+leave in the window instead of the full run's 203 hit words. The
+formatter, merger and time-walk unit draw 0.021, 0.006 and 0.026 mW less
+for the same reason.
 
 Coincidence trigger at EXTERNAL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -713,7 +921,7 @@ Gating
 
 The gates that the block has and when each opens are specified in the
 interface specification, section Power, and in the power subsections of
-Coincidence trigger and Time-walk correction. These are the choices behind
+Coincidence trigger, Time-walk correction and Clustering. These are the choices behind
 them:
 
 - Every register bank that loads on an enable is clocked through a clock
