@@ -46,6 +46,14 @@ module tdc_cluster_tests #(
   wanted_t wanted[$];
   bit wanted_all = 1'b1;  // the model may form no cluster beyond those placed
 
+  // Masks that the word of a placed cluster must show
+  typedef struct {
+    int first;
+    longint e0;
+    int mask;
+  } mask_wanted_t;
+  mask_wanted_t masks_wanted[$];
+
   function automatic void want(int first, int size, longint e0, int verdict = MUST_FORM);
     wanted_t item;
     item.first = first;
@@ -53,6 +61,14 @@ module tdc_cluster_tests #(
     item.e0 = e0;
     item.verdict = verdict;
     wanted.push_back(item);
+  endfunction
+
+  function automatic void want_mask(int first, longint e0, int mask);
+    mask_wanted_t item;
+    item.first = first;
+    item.e0 = e0;
+    item.mask = mask;
+    masks_wanted.push_back(item);
   endfunction
 
   // SETUP
@@ -324,6 +340,30 @@ module tdc_cluster_tests #(
     end
   endfunction
 
+  function automatic void check_masks();
+    foreach (masks_wanted[w]) begin
+      tw_cluster found = null;
+      if (env.model.clusters != null) begin
+        foreach (env.model.clusters.clusters[c]) begin
+          tw_cluster cluster = env.model.clusters.clusters[c];
+          if (cluster.epoch == env.model.epoch && cluster.first == masks_wanted[w].first &&
+              cluster.e0 == masks_wanted[w].e0) begin
+            found = cluster;
+          end
+        end
+      end
+      if (found == null) begin
+        env.fail($sformatf("no cluster from ch %0d with e0 %0d in the model", masks_wanted[w].first,
+                           masks_wanted[w].e0));
+      end else if (found.copies == 0) begin
+        env.fail($sformatf("no word for %s", found.describe()));
+      end else if (found.mask != masks_wanted[w].mask) begin
+        env.fail($sformatf("mask %02h, expected %02h, for %s", found.mask, masks_wanted[w].mask,
+                           found.describe()));
+      end
+    end
+  endfunction
+
   // Every hit of the epoch before a cycle may be lost, if counted
   function automatic void allow_loss_before(int epoch, longint cycle);
     foreach (env.model.hits[i]) begin
@@ -346,6 +386,7 @@ module tdc_cluster_tests #(
     if (events_expected) env.board.check_events(first_epoch, env.model.epoch);
     env.board.check_clusters(first_epoch, env.model.epoch);
     check_wanted();
+    check_masks();
     if (partial_words() < partial_needed) begin
       env.fail($sformatf("%0d cluster words lack a member, %0d expected", partial_words(), partial_needed));
     end
@@ -1110,6 +1151,59 @@ module tdc_cluster_tests #(
     finish(6);
   endtask
 
+  // A member lost at a full FIFO while its cluster holds a slot other than
+  // 0. Channel 4 fills its FIFO as in lost_members, and its cluster with
+  // channel 5 closes in the same cycle as one of channels 0 and 1, which
+  // takes slot 0, so it gets slot 1. In the next frame channel 6 does the
+  // same behind two such clusters and gets slot 2. Each word must lack the
+  // lost member alone.
+  task automatic test_lost_slot();
+    longint c = frame_start(1) + 300;
+    longint d = frame_start(2) + 300;
+    logic [31:0] value;
+    edge_mode = EDGES_LEAD_TRAIL;
+    lossless = 1'b0;
+    setup(ALL_CHANNELS, EDGES_LEAD_TRAIL);
+    set_cluster(1'b1, 7);
+
+    // Slot 1
+    burst(4, c, 8);
+    pulse(4, c + 8, 200, 600.0);
+    pulse(5, c + 15, 120);
+    want(4, 2, c + 8);
+    want_mask(4, c + 8, 2'b10);
+    pulse(0, c + 8, 100);
+    pulse(1, c + 10, 160);
+    want(0, 2, c + 8);
+    want_mask(0, c + 8, 2'b11);
+
+    // Slot 2
+    burst(6, d, 8);
+    pulse(6, d + 8, 200, 600.0);
+    pulse(7, d + 15, 120);
+    want(6, 2, d + 8);
+    want_mask(6, d + 8, 2'b10);
+    pulse(0, d + 8, 100);
+    pulse(1, d + 9, 160);
+    want(0, 2, d + 8);
+    want_mask(0, d + 8, 2'b11);
+    pulse(3, d + 8, 180);
+    pulse(4, d + 12, 90);
+    want(3, 2, d + 8);
+    want_mask(3, d + 8, 2'b11);
+
+    env.wait_count(d + 100);
+    allow_loss(4, c, c + 8);
+    allow_loss(6, d, d + 8);
+    env.wait_count(frame_start(3));
+    for (int channel = 4; channel <= 6; channel += 2) begin
+      env.read_reg(STAT_LOST + 12'(4 * channel), value);
+      if (value == 0) env.fail($sformatf("no hit of channel %0d lost at its full FIFO", channel));
+    end
+    partial_needed = 2;
+    finish(4);
+  endtask
+
   // The stream stalls for 16,000 cycles under showers that the group buffer
   // cannot hold that long, so frames close at their deadlines, records
   // find the buffer full, and cluster entries drained after their frame's
@@ -1184,6 +1278,7 @@ module tdc_cluster_tests #(
       "random": test_random();
       "reset_mid": test_reset_mid();
       "lost_members": test_lost_members();
+      "lost_slot": test_lost_slot();
       "stall_drain": test_stall_drain();
       "overload": test_overload();
       default: $fatal(1, "unknown test %s", name);
