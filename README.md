@@ -176,7 +176,7 @@ specification states are in the [interface specification](doc/interface.rst).
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction, the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows: 60 killed, 6 proved equivalent, 1 waived (d10-01 proved in a later run of its own) | `make mutants` |
 | Clustering, 64 channels, clustered Poisson 4 MHz a channel, LEAD, stream ready 90% | every word matched, every loss counted | 6,233 words sent against 10,927 for the same traffic with clustering off (43% fewer), 3,129 cluster words carrying 7,823 hits, none lost | `make test-tdc_cluster64` (cluster64, cluster64_off) |
-| Clustering, 8 channels, the cases of the specification | every word matched against the model | 26 of 26 runs in both simulators | `make test-tdc_cluster` |
+| Clustering, 8 channels, the cases of the specification | every word matched against the model | 27 of 27 runs in both simulators | `make test-tdc_cluster` |
 | Cluster finder against an independent model of the rules, 8, 2 and 1 channels | every output matched cycle by cycle | 28 of 28 runs in both simulators | `make test-cluster_finder`, `test-cluster_finder_two`, `test-cluster_finder_one` |
 | `make ci` on eight cores | half an hour | not measured on an idle machine; 83 minutes on a clean clone while other jobs loaded the machine (load average 10 to 35), 633 of 634 checks passing, the one failure the d10-01 proof at its time limit, since proved under the context's readout assumption | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
