@@ -67,6 +67,13 @@ Unit testbenches:
        stalls, resets and host accesses of the free bank, and the bank
        state alone with frame and event numbers started just before the
        40-bit wrap
+   * - ``cluster_finder``, ``cluster_finder_two``, ``cluster_finder_one``
+     - the cluster finder at 8, 2 and 1 channels against a step model of
+       the clustering rules written apart from the RTL, every decision,
+       allocation and count compared cycle by cycle: neighbours, breaks,
+       merges, second edges, late edges, every window, four clusters
+       closing at once, cuts, resets in mid-traffic and long random runs
+       with random slot hold times
    * - ``walk_model``
      - the reference model's correction on hand-worked cases
    * - ``reg_header``
