@@ -742,7 +742,9 @@ The encoder's configuration stages once loaded each only when its input
 differed from it, which leaves the same value as loading it always, so
 synthesis dropped the enable and clocked these 100 registers a channel in
 every awake cycle. They now shift together behind a gate of their own, open
-while any stage differs from the one before it.
+while any stage differs from the one before it. The power controller's
+configuration delay is the same circuit, so both are one module
+(``tw_cfg_delay``) with the type and depth of its stages as parameters.
 
 The trigger unit's queue had about 17 inserted gates an entry on the free
 clock, and its pointers and pending flags had none, so holding the queue by

@@ -39,42 +39,34 @@ module tw_encoder #(
   end
 
   // CONFIGURATION PIPELINE
-  // The stages shift together on a clock of their own, open while any stage
-  // differs from the one before it. An enable per stage that loads only a
-  // different value is dropped by synthesis as equal to loading always,
-  // which would clock these registers in every awake cycle.
+  fe_cfg_t [ENC_LATENCY-1:0] cfg_stage;
   fe_cfg_t cfg_r1;
+  // verilator lint_off UNUSEDSIGNAL
+  // The middle stages are read only for their enable and resolution.
   fe_cfg_t cfg_r2;
   fe_cfg_t cfg_r3;
+  // verilator lint_on UNUSEDSIGNAL
   fe_cfg_t cfg_r4;
   logic cfg_change;
-  logic cfg_moving;
   logic cfg_clk;
 
-  assign cfg_change = i_cfg != cfg_r1;
-  assign cfg_moving = cfg_change || (cfg_r1 != cfg_r2) || (cfg_r2 != cfg_r3) || (cfg_r3 != cfg_r4);
-
-  tw_clock_gate u_cfg_gate (
+  tw_cfg_delay #(
+      .T    (fe_cfg_t),
+      .DEPTH(ENC_LATENCY)
+  ) u_cfg_delay (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_test_mode(i_test_mode),
-      .i_enable   (cfg_moving),
+      .i_data     (i_cfg),
+      .o_stages   (cfg_stage),
       .o_clk      (cfg_clk)
   );
 
-  always_ff @(posedge cfg_clk) begin
-    if (!i_rst_n) begin
-      cfg_r1 <= '0;
-      cfg_r2 <= '0;
-      cfg_r3 <= '0;
-      cfg_r4 <= '0;
-    end else begin
-      cfg_r1 <= i_cfg;
-      cfg_r2 <= cfg_r1;
-      cfg_r3 <= cfg_r2;
-      cfg_r4 <= cfg_r3;
-    end
-  end
+  assign cfg_r1 = cfg_stage[0];
+  assign cfg_r2 = cfg_stage[1];
+  assign cfg_r3 = cfg_stage[2];
+  assign cfg_r4 = cfg_stage[3];
+  assign cfg_change = i_cfg != cfg_r1;
 
   // Stage 2 reads the resolution in every segment. Its copies are kept
   // apart, one for every few segments, because a single flag fanning out to
@@ -485,11 +477,6 @@ module tw_encoder #(
 
   a_cfg_delayed :
   assert property (i_rst_n [* ENC_LATENCY] |=> o_cfg == $past(i_cfg, ENC_LATENCY));
-
-  a_cfg_held :
-  assert property (!cfg_moving |=> $stable(
-      {cfg_r1, cfg_r2, cfg_r3, cfg_r4, half_copy_r}
-  ));
 
   a_half_copies :
   assert property (half_copy_r == {NUM_HALF_COPIES{cfg_r1.res == RES_HALF}});

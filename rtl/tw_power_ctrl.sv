@@ -44,49 +44,40 @@ module tw_power_ctrl #(
 
   // FRONT-END CONFIGURATION
   // Shared fields are delayed once for the group and the enables per channel.
-  // The stages shift together on a clock of their own, open while any stage
-  // differs from its input, because synthesis drops an enable per stage that
-  // loads only a different value.
+  typedef struct packed {
+    fe_cfg_t shared;
+    logic [CHANNELS-1:0] enable;
+  } cfg_stage_t;
+
+  cfg_stage_t cfg_in;
+  cfg_stage_t [CFG_DELAY-1:0] cfg_stage;
   fe_cfg_t [CFG_DELAY-1:0] shared_r;
   logic [CFG_DELAY-1:0][CHANNELS-1:0] enable_r;
-  fe_cfg_t shared_in;
-  logic cfg_moving;
-  logic cfg_clk;
 
   always_comb begin
-    shared_in = i_fe_cfg;
-    shared_in.enable = 1'b0;
+    cfg_in.shared = i_fe_cfg;
+    cfg_in.shared.enable = 1'b0;
+    cfg_in.enable = i_ch_en;
   end
 
-  always_comb begin
-    cfg_moving = (shared_r[0] != shared_in) || (enable_r[0] != i_ch_en);
-    for (int stage = 1; stage < CFG_DELAY; stage++) begin
-      if ((shared_r[stage] != shared_r[stage-1]) || (enable_r[stage] != enable_r[stage-1])) begin
-        cfg_moving = 1'b1;
-      end
-    end
-  end
-
-  tw_clock_gate u_cfg_gate (
+  tw_cfg_delay #(
+      .T    (cfg_stage_t),
+      .DEPTH(CFG_DELAY)
+  ) u_cfg_delay (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_test_mode(i_test_mode),
-      .i_enable   (cfg_moving),
-      .o_clk      (cfg_clk)
+      .i_data     (cfg_in),
+      .o_stages   (cfg_stage),
+      // verilator lint_off PINCONNECTEMPTY
+      // No copy here loads with the first stage.
+      .o_clk      ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
-  always_ff @(posedge cfg_clk) begin
-    if (!i_rst_n) begin
-      shared_r <= '0;
-      enable_r <= '0;
-    end else begin
-      shared_r[0] <= shared_in;
-      enable_r[0] <= i_ch_en;
-      for (int stage = 1; stage < CFG_DELAY; stage++) begin
-        shared_r[stage] <= shared_r[stage-1];
-        enable_r[stage] <= enable_r[stage-1];
-      end
-    end
+  for (genvar stage = 0; stage < CFG_DELAY; stage++) begin : g_cfg_stage
+    assign shared_r[stage] = cfg_stage[stage].shared;
+    assign enable_r[stage] = cfg_stage[stage].enable;
   end
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_fe_cfg

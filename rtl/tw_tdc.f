@@ -1,6 +1,7 @@
 rtl/tw_pkg.sv
 rtl/tw_reg_pkg.sv
 rtl/tw_clock_gate.sv
+rtl/tw_cfg_delay.sv
 rtl/tw_sync.sv
 rtl/tw_ram_1rw.sv
 rtl/tw_ram_1r1w.sv
