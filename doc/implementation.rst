@@ -731,7 +731,10 @@ them:
   group buffer RAM's write port is clocked behind the group clock, so an
   idle group toggles none of its gates. Its read port, the calibration
   tables and the histogram keep the free clock, because the buffer scans
-  and the engine run while a group is closed.
+  and the engine run while a group is closed. The histogram once had a
+  gate in front of its row gates, and every RAM clock now passes one gate
+  level, at the cost of a small idle power at the row gates' clock pins
+  while the engine is idle.
 - The trigger unit holds its registers, behind a gate of its own, while
   the block is triggerless and its queue is drained.
 - The group's leading-edge flag gate of the coincidence trigger takes the
@@ -753,7 +756,7 @@ readers, the windows and the stale horizon, and is closed while the block
 is triggerless with the queue drained. The arbiter's oldest-stamp tree
 loads only while its inputs can hold an age, and the group buffer's time
 index, held windows and read stages, the code-density engine's increment
-stages, build pass and histogram, and the power controller's configuration
+stages and build pass, and the power controller's configuration
 delay and idle state each have gates of their own. The count chain beside
 the arbiter's ages and the group buffer's span registers still load every
 cycle, because their values follow the coarse count.

@@ -591,24 +591,14 @@ module tw_cd_engine
     end
   end
 
-  // The RAM's own gates open on their row selects. One gate in front of
-  // them takes the free clock in their place.
-  logic histogram_clk;
-
-  tw_clock_gate u_histogram_gate (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_test_mode(i_test_mode),
-      .i_enable   (ram_we || ram_re),
-      .o_clk      (histogram_clk)
-  );
-
+  // The RAM's row gates take the free clock, as in the other RAMs, so its
+  // clock passes one gate level.
   tw_ram_1r1w #(
       .DEPTH(NUM_TAPS),
       .WIDTH(HIST_W)
   ) u_histogram (
-      .i_clk      (histogram_clk),
-      .i_clk_write(histogram_clk),
+      .i_clk      (i_clk),
+      .i_clk_write(i_clk),
       .i_we       (ram_we),
       .i_waddr    (ram_waddr),
       .i_wdata    (ram_wdata),
