@@ -558,6 +558,33 @@ module tw_group_buffer #(
   assign taken_start_age = age_of(take_ptr_r, wr_next);
   assign after_start_age = age_of(win_start_ptr_r[win_after_slot], wr_next);
 
+  // The stop pointer of the slot read next is kept in a register of its own,
+  // because the slot mux in front of the scan's stop test took most of the
+  // period. It follows both writes of the stop pointers.
+  ptr_t held_stop_ptr_r;
+  ptr_t held_stop_ptr_nxt;
+  logic take_to_next_slot;
+  logic end_to_next_slot;
+
+  assign take_to_next_slot = window_done ? (win_wr_slot == win_after_slot)
+      : (win_wr_slot == win_rd_slot);
+  assign end_to_next_slot = window_done ? (win_end_slot == win_after_slot)
+      : (win_end_slot == win_rd_slot);
+
+  always_comb begin
+    held_stop_ptr_nxt = window_done ? win_stop_ptr_r[win_after_slot] : held_stop_ptr_r;
+    if (take_valid_r && take_passed_r && take_to_next_slot) begin
+      held_stop_ptr_nxt = take_stop_ptr;
+    end
+    if (end_pass_r && end_to_next_slot) begin
+      held_stop_ptr_nxt = wr_ptr_r;
+    end
+  end
+
+  always_ff @(posedge window_clk) begin
+    held_stop_ptr_r <= held_stop_ptr_nxt;
+  end
+
   always_ff @(posedge window_clk) begin
     if (take_valid_r && (win_wr_slot == rd_next_slot)) begin
       held_age_r <= take_start_live ? taken_start_age : age_t'(used_step);
@@ -626,15 +653,13 @@ module tw_group_buffer #(
   // A scan that chased the write pointer may already be past its window's
   // stop pointer, and then ends where it stands. The test uses the scan
   // pointer before its increment, which keeps the adder off the compare.
-  ptr_t held_stop_ptr;
   ptr_t scan_next;
   ptr_t window_end_ptr;
   logic scan_at_stop;
 
-  assign held_stop_ptr = win_stop_ptr_r[win_rd_slot];
   assign scan_next = scan_ptr_r + ptr_t'(issue_read);
-  assign scan_at_stop = ptr_at_or_after(scan_ptr_r[FILL_W:0], held_stop_ptr[FILL_W:0]);
-  assign window_end_ptr = scan_at_stop ? scan_next : held_stop_ptr;
+  assign scan_at_stop = ptr_at_or_after(scan_ptr_r[FILL_W:0], held_stop_ptr_r[FILL_W:0]);
+  assign window_end_ptr = scan_at_stop ? scan_next : held_stop_ptr_r;
 
   // A looked-up entry is used only when it was written for this stamp and lies
   // between the head and the write pointer; otherwise the scan starts at the head.
@@ -1042,6 +1067,10 @@ module tw_group_buffer #(
   a_take_copy_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_take_r == wr_ptr_r);
 
+  a_held_stop_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      window_held && window_ended |-> held_stop_ptr_r == win_stop_ptr_r[win_rd_slot]);
+
   a_used_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used == wr_ptr_r - head_r);
 
@@ -1076,7 +1105,7 @@ module tw_group_buffer #(
   a_end_order_by_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == STATE_RUN) && (req_r.kind == SCAN_WINDOW) && window_ended && !end_latched_r
-      |-> scan_at_stop == ((scan_ptr_r - head_r) >= (held_stop_ptr - head_r)));
+      |-> scan_at_stop == ((scan_ptr_r - head_r) >= (held_stop_ptr_r - head_r)));
 
   a_scan_behind_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
