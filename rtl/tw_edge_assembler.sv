@@ -108,14 +108,12 @@ module tw_edge_assembler #(
   // Span and P0 restart
   logic                  restart;
   logic [    CODE_W-1:0] span_measured;
-  logic [    CODE_W-1:0] span;
   logic [    CODE_W-1:0] p0;
   logic                  p0_valid;
 
   assign prev_count    = prev_valid_a ? prev_count_r : 2'd0;
   assign restart       = !cfg_seen_r || (cfg_a.tdl_span != span_cfg_r) || (cfg_a.res != res_cfg_r);
   assign span_measured = span_acc_r[SPAN_ACC_W-1:SPAN_FRAC];
-  assign span          = restart ? cfg_a.tdl_span : span_measured;
   assign p0            = p0_acc_r[P0_ACC_W-1:P0_FRAC];
   assign p0_valid      = p0_measured_r && !restart;
 
@@ -133,25 +131,33 @@ module tw_edge_assembler #(
   logic                      low_from_p0;
   logic                      high_from_p0;
   logic                      restart_next;
-  logic        [ CODE_W-1:0] low_base;
-  logic        [ CODE_W-1:0] high_base;
-  logic signed [BOUND_W-1:0] low_limit;
-  logic signed [BOUND_W-1:0] high_limit;
+  logic        [ CODE_W-1:0] low_measured;
+  logic        [ CODE_W-1:0] high_measured;
   logic        [        1:0] in_window_r  [2];  // [new position][previous position]
+
+  function automatic logic in_window(input logic signed [BOUND_W-1:0] distance,
+                                     input logic [CODE_W-1:0] low_base,
+                                     input logic [CODE_W-1:0] high_base);
+    logic signed [BOUND_W-1:0] low_limit;
+    logic signed [BOUND_W-1:0] high_limit;
+    low_limit  = $signed({3'b000, low_base}) - TOL;
+    high_limit = $signed({3'b000, high_base}) + TOL;
+    return (distance >= low_limit) && (distance <= high_limit);
+  endfunction
 
   // P0 is compared with the measured span only, because a valid P0 excludes
   // a restart. The compare then runs beside the restart decode.
-  assign low_from_p0 = p0_valid && (p0 < span_measured);
-  assign high_from_p0 = p0_valid && (p0 > span_measured);
+  assign low_from_p0 = p0_measured_r && (p0 < span_measured);
+  assign high_from_p0 = p0_measured_r && (p0 > span_measured);
   assign restart_next = (i_cfg.tdl_span != cfg_a.tdl_span) || (i_cfg.res != cfg_a.res);
-  assign low_base = restart_next ? i_cfg.tdl_span : low_from_p0 ? p0 : span;
-  assign high_base = restart_next ? i_cfg.tdl_span : high_from_p0 ? p0 : span;
+  assign low_measured = low_from_p0 ? p0 : span_measured;
+  assign high_measured = high_from_p0 ? p0 : span_measured;
 
-  assign low_limit = $signed({3'b000, low_base}) - TOL;
-  assign high_limit = $signed({3'b000, high_base}) + TOL;
-
-  // The distance from the previous position is compared with the limits, so
-  // that the subtraction runs beside the base select instead of after it.
+  // The distance from the previous position is tested against the window of
+  // each base (a span change in i_cfg, a restart, or the measured span and
+  // P0), and the two restart decodes select among the results. Decoding the
+  // restarts in front of the base select and the limit adders missed the
+  // clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_window_r <= '{default: '0};
@@ -160,7 +166,9 @@ module tw_edge_assembler #(
         for (int j = 0; j < 2; j++) begin
           logic signed [BOUND_W-1:0] distance;
           distance = $signed({3'b000, i_enc.pos[i]}) - $signed({3'b000, enc_a.pos[j]});
-          in_window_r[i][j] <= (distance >= low_limit) && (distance <= high_limit);
+          in_window_r[i][j] <= restart_next ? in_window(distance, i_cfg.tdl_span, i_cfg.tdl_span)
+              : restart ? in_window(distance, cfg_a.tdl_span, cfg_a.tdl_span)
+              : in_window(distance, low_measured, high_measured);
         end
       end
     end
