@@ -942,15 +942,22 @@ module tw_apb_regs #(
   // widest increment
   localparam int STEP_W = (EVENT_STEP_W > CLUSTER_STEP_W) ? EVENT_STEP_W : CLUSTER_STEP_W;
 
-  // The overflow is found from the low bits and an AND of the high bits,
-  // beside the adder rather than at its carry out, because the carry out
-  // selecting all 32 bits missed the clock.
+  // The carry of the low bits selects the high bits or their increment,
+  // which depends on the count alone, and the overflow is that carry with an
+  // AND of the high bits. A full-width adder after the late increment missed
+  // the clock.
+  localparam int HIGH_W = COUNTER_W - STEP_W;
+
   function automatic counter_t saturating_add(input counter_t count, input logic [STEP_W-1:0] step);
     logic [STEP_W:0] low_sum;
-    logic overflow;
-    low_sum  = {1'b0, count[STEP_W-1:0]} + {1'b0, step};
-    overflow = low_sum[STEP_W] && (&count[COUNTER_W-1:STEP_W]);
-    return overflow ? '1 : count + COUNTER_W'(step);
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_next;
+    low_sum   = {1'b0, count[STEP_W-1:0]} + {1'b0, step};
+    high      = count[COUNTER_W-1:STEP_W];
+    high_next = high + 1'b1;
+    if (!low_sum[STEP_W]) return {high, low_sum[STEP_W-1:0]};
+    if (&high) return '1;
+    return {high_next, low_sum[STEP_W-1:0]};
   endfunction
 
   counter_t [NUM_CHANNELS-1:0] lost_count_r;
