@@ -206,9 +206,9 @@ module tw_apb_regs #(
     endcase
   endfunction
 
-  function automatic logic read_only(input reg_sel_e sel);
-    return sel inside {SEL_ID, SEL_PARAMS, SEL_FRAME_LO, SEL_FRAME_HI, SEL_CAL_STAT,
-                       SEL_GATED_LO, SEL_GATED_HI, SEL_TRIG_COUNT, SEL_WALK_STAT};
+  function automatic logic read_only(input logic [ADDR_W-1:0] address);
+    return address inside {ADDR_ID, ADDR_PARAMS, ADDR_FRAME_LO, ADDR_FRAME_HI, ADDR_CAL_STAT,
+                           ADDR_GATED_LO, ADDR_GATED_HI, ADDR_TRIG_COUNT, ADDR_WALK_STAT};
   endfunction
 
   function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
@@ -283,13 +283,23 @@ module tw_apb_regs #(
         || (i_pwrite && word_address == ADDR_WALK_CTRL1 && i_walk_busy[1]);
   end
 
+  // The refusals of a known register are tested on the address beside the
+  // decode, so that the decode's path into sel_r passes only the final
+  // select. An unknown address already decodes to SEL_NONE.
+  logic access_refused;
+
   always_comb begin
     logic [LOST_INDEX_W-1:0] lost_index;
+    logic lost_address;
     lost_index = i_paddr[WORD_LSB+:LOST_INDEX_W];
-    access_error = (access_sel == SEL_NONE) || (i_paddr[WORD_LSB-1:0] != '0)
-        || (access_sel == SEL_STAT_LOST && 32'(lost_index) >= NUM_CHANNELS)
-        || (i_pwrite && read_only(access_sel)) || (i_penable ? walk_error_r : walk_error);
+    lost_address = (word_address >= ADDR_STAT_LOST)
+        && (word_address < ADDR_STAT_LOST + ADDR_W'(4 * LOST_SLOTS));
+    access_refused = (i_paddr[WORD_LSB-1:0] != '0)
+        || (lost_address && 32'(lost_index) >= NUM_CHANNELS)
+        || (i_pwrite && read_only(word_address)) || (i_penable ? walk_error_r : walk_error);
   end
+
+  assign access_error = (access_sel == SEL_NONE) || access_refused;
 
   // A setup cycle in reset is decided as the clearing pass that follows it
   // would decide it, because the bank state is not valid in reset and the
@@ -345,7 +355,7 @@ module tw_apb_regs #(
       sel_r <= SEL_NONE;
       lost_index_r <= '0;
     end else if (i_psel && !pready_r) begin
-      sel_r <= access_error ? SEL_NONE : access_sel;
+      sel_r <= access_refused ? SEL_NONE : access_sel;
       lost_index_r <= i_paddr[WORD_LSB+:LOST_INDEX_W];
     end
   end
