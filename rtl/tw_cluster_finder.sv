@@ -148,6 +148,7 @@ module tw_cluster_finder #(
   logic [CHANNELS-1:0] closing;
   logic [CHANNELS-1:0] close_r;
   logic [CHANNELS-1:0] close_link_r;  // bit c: c and c + 1 in one closing run
+  logic [CHANNELS-1:0] close_link_nxt;
   logic [CHANNELS-1:0][AGE_BITS:0] reached;  // bit w: the run is w steps old or older
 
   always_comb begin
@@ -158,6 +159,8 @@ module tw_cluster_finder #(
       age_nxt[c] = member_nxt[c] ? {run_age[c][AGE_BITS-2:0], 1'b1} : '0;
     end
   end
+
+  assign close_link_nxt = closing & link;
 
   always_ff @(posedge unit_clk) begin
     if (!i_rst_n) begin
@@ -171,19 +174,26 @@ module tw_cluster_finder #(
       member_r <= member_nxt;
       age_r <= age_nxt;
       close_r <= closing;
-      close_link_r <= closing & link;
+      close_link_r <= close_link_nxt;
     end
   end
 
   // CLOSING RUNS
   // Runs of two or more are ranked by their first channel. The rank of every
   // member is the number of such first channels at or below it, less one, so
-  // no broadcast along the run is needed.
-  logic [CHANNELS-1:0] head;  // first channel of a closing run of two or more
-  logic [CHANNELS-1:0] grouped;  // member of a closing run of two or more
-  logic [CHANNELS-1:0] run_first;  // first channel of any closing run
-  logic [CHANNELS-1:0][RUN_COUNT_W-1:0] order;
-  logic [CHANNELS-1:0][CLUSTER_SIZE_W-1:0] size;
+  // no broadcast along the run is needed. The runs are decoded from the
+  // closing flags ahead of their register, because the decode in front of
+  // the slot assignment and the accumulator missed the clock.
+  logic [CHANNELS-1:0] head_nxt;
+  logic [CHANNELS-1:0] grouped_nxt;
+  logic [CHANNELS-1:0] run_first_nxt;
+  logic [CHANNELS-1:0][RUN_COUNT_W-1:0] order_nxt;
+  logic [CHANNELS-1:0][CLUSTER_SIZE_W-1:0] size_nxt;
+  logic [CHANNELS-1:0] head_r;  // first channel of a closing run of two or more
+  logic [CHANNELS-1:0] grouped_r;  // member of a closing run of two or more
+  logic [CHANNELS-1:0] run_first_r;  // first channel of any closing run
+  logic [CHANNELS-1:0][RUN_COUNT_W-1:0] order_r;
+  logic [CHANNELS-1:0][CLUSTER_SIZE_W-1:0] size_r;
   logic [CHANNELS-1:0] run_span;
   logic [RUN_COUNT_W-1:0] head_count;
   logic [RUN_COUNT_W-1:0] closed_count;
@@ -191,27 +201,46 @@ module tw_cluster_finder #(
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       if (c > 0) begin
-        head[c] = close_link_r[c] && !close_link_r[c-1];
-        grouped[c] = close_link_r[c] || close_link_r[c-1];
-        run_first[c] = close_r[c] && !close_link_r[c-1];
+        head_nxt[c] = close_link_nxt[c] && !close_link_nxt[c-1];
+        grouped_nxt[c] = close_link_nxt[c] || close_link_nxt[c-1];
+        run_first_nxt[c] = closing[c] && !close_link_nxt[c-1];
       end else begin
-        head[c] = close_link_r[c];
-        grouped[c] = close_link_r[c];
-        run_first[c] = close_r[c];
+        head_nxt[c] = close_link_nxt[c];
+        grouped_nxt[c] = close_link_nxt[c];
+        run_first_nxt[c] = closing[c];
       end
     end
 
     for (int c = 0; c < CHANNELS; c++) begin
-      order[c] = RUN_COUNT_W'($countones(head & CHANNELS'((2 ** (c + 1)) - 1)));
+      order_nxt[c] = RUN_COUNT_W'($countones(head_nxt & CHANNELS'((2 ** (c + 1)) - 1)));
       run_span = '0;
       for (int k = c; k < CHANNELS - 1; k++) begin
-        run_span[k] = &(close_link_r | ~CHANNELS'((2 ** (k + 1)) - 2 ** c));
+        run_span[k] = &(close_link_nxt | ~CHANNELS'((2 ** (k + 1)) - 2 ** c));
       end
-      size[c] = CLUSTER_SIZE_W'(1 + $countones(run_span));
+      size_nxt[c] = CLUSTER_SIZE_W'(1 + $countones(run_span));
     end
+  end
 
-    head_count   = RUN_COUNT_W'($countones(head));
-    closed_count = RUN_COUNT_W'($countones(run_first));
+  // The reset values are the decode of no closing channel.
+  always_ff @(posedge unit_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      grouped_r <= '0;
+      run_first_r <= '0;
+      order_r <= '0;
+      size_r <= {CHANNELS{CLUSTER_SIZE_W'(1)}};
+    end else begin
+      head_r <= head_nxt;
+      grouped_r <= grouped_nxt;
+      run_first_r <= run_first_nxt;
+      order_r <= order_nxt;
+      size_r <= size_nxt;
+    end
+  end
+
+  always_comb begin
+    head_count   = RUN_COUNT_W'($countones(head_r));
+    closed_count = RUN_COUNT_W'($countones(run_first_r));
   end
 
   // SLOT ASSIGNMENT
@@ -237,8 +266,8 @@ module tw_cluster_finder #(
     free_count = FREE_W'($countones(i_slot_free));
 
     for (int c = 0; c < CHANNELS; c++) begin
-      rank[c] = order[c] - 1'b1;
-      formed[c] = grouped[c] && (32'(rank[c]) < 32'(free_count));
+      rank[c] = order_r[c] - 1'b1;
+      formed[c] = grouped_r[c] && (32'(rank[c]) < 32'(free_count));
       decision[c].member = formed[c];
       decision[c].slot = '0;
       for (int r = 0; r < CLUSTER_SLOTS; r++) begin
@@ -252,11 +281,11 @@ module tw_cluster_finder #(
     o_alloc = '0;
     for (int s = 0; s < CLUSTER_SLOTS; s++) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        take[s][c] = head[c] && i_slot_free[s] && (32'(rank[c]) == 32'(free_below[s]));
+        take[s][c] = head_r[c] && i_slot_free[s] && (32'(rank[c]) == 32'(free_below[s]));
         if (take[s][c]) begin
           o_alloc_valid[s] = 1'b1;
           o_alloc[s].first |= 3'(c);
-          o_alloc[s].size |= size[c];
+          o_alloc[s].size |= size_r[c];
         end
       end
     end
@@ -356,6 +385,8 @@ module tw_cluster_finder #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !busy |-> (now_nxt == now_r) && (member_nxt == member_r) && (age_nxt == age_r)
       && (closing == close_r) && ((closing & link) == close_link_r) && (line_nxt == line_r)
+      && (head_nxt == head_r) && (grouped_nxt == grouped_r) && (run_first_nxt == run_first_r)
+      && (order_nxt == order_r) && (size_nxt == size_r)
       && (formed_nxt == formed_r) && (3'(head_count) - formed_nxt == missed_r));
 
   a_decision_per_flag :
