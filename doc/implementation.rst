@@ -43,9 +43,16 @@ results.
        two changes below
      - -100.7 / -12,395 ps (634 failing endpoints)
      - -32.8 / -875 ps (45 failing endpoints)
-   * - The same, final RTL
+   * - The same, release of the time-walk unit
      - -199.2 / -17,258 ps (257 failing endpoints)
      - +35.0 ps (no failing endpoint)
+   * - The same, with clustering, before the clustering timing changes
+       below
+     - -70.8 / -1,650 ps (43 failing endpoints)
+     - -22.7 / -108 ps (6 failing endpoints)
+   * - The same, final RTL
+     - -108.0 / -8,110 ps (142 failing endpoints)
+     - -39.4 / -1,614 ps (60 failing endpoints)
 
 The arbiter keeps eight copies of its count at 64 channels, one a group,
 which we counted in the netlist.
@@ -83,30 +90,44 @@ These changes took away the families that led before:
   clip applied, so the release compare starts at a register rather than
   behind the queue's read mux (all 12 endpoints at eight channels).
 
-At 64 channels 257 endpoints still fail, none in the trigger unit, the
-cursors or the time-walk unit:
+With clustering, these changes took away the families of the tree
+before them:
 
-- 80 start at a group buffer's ready flag and end at the lookup's oldest
-  stamp, through nets of up to 57 loads and a compare built as a ripple
-  (-199.2 ps, the worst path). 32 more reach the same stamp from its valid
-  flag (-37.1 ps).
-- 58 start at a group buffer's window read pointer and end at its end
-  pointer (-136.6 ps).
-- 5 start at an edge assembler's configuration and end at its window flags
-  (-132.1 ps).
-- 79 start at a group's arbiter count and end at the first stage of the
-  oldest-stamp tree (-36.5 ps).
-- 2 are the register block's trigger count and 1 the power controller's
-  shared state (-22.2 ps and less).
+- The group buffer keeps the stop pointer of the window being scanned in
+  a register of its own, which follows both writes of the stop pointers,
+  so the slot mux no longer sits in front of the end pointer (11
+  endpoints at 64 channels).
+- The register block's saturating counters select the high bits or
+  their increment by the carry of the low bits (6 endpoints).
+- The edge assembler tests the image window for each of its three bases
+  and lets the restart decodes select the result (3 endpoints).
+- The register block tests the refusals of an access on the address
+  beside the decode, so only the final select follows the decode into
+  ``sel_r`` (all 6 endpoints at eight channels).
+- The cluster finder decodes its closing runs ahead of their register,
+  so its slot assignment starts from flops (23 endpoints).
 
-At eight channels no endpoint fails, with +35.0 ps of worst slack.
+At 64 channels 142 endpoints still fail:
+
+- 140 start at the lookup's hit and end at the cluster accumulator's
+  width sums (-108.0 ps).
+- One ends at an encoder's count flag from the power controller's
+  configuration delay, and one at an assembler's edge register.
+
+At eight channels 60 endpoints fail. 52 start at the arbiter's count and
+end at the FIFO heads through the age check and the pop (-31.3 ps), 4
+end at the merger's emit cursor from the coarse timer (-39.4 ps, the
+worst path), and 4 at a time-walk RAM's address.
 
 Runs of two trees that differ by a few lines in one unit moved the worst
-slack of unchanged units by up to 100 ps, so these figures are noisy. The
-last two changes touched neither the lookup nor the group buffer's ready,
-yet the family between them went from -27.0 ps to -199.2 ps, and the
-arbiter's count into the FIFO heads (212 endpoints, -55.1 ps) passed. The
-layout estimate meets the clock by 6 ps at 64 channels and by 12 ps at
+slack of unchanged units by up to 100 ps, so these figures are noisy.
+Before clustering, two changes that touched neither the lookup nor the
+group buffer's ready moved the family between them from -27.0 ps to
+-199.2 ps. Here the arbiter's count into the FIFO heads failed at eight
+channels only after changes in other units, and the 64-channel run of the
+same tree before the finder change showed it and the lookup's oldest stamp
+again (-116.0 ps worst). The
+layout estimate meets the clock by 4 ps at 64 channels and by 1 ps at
 eight, and the last routed layout met it by 105.8 ps at WC.
 
 Layout
@@ -733,8 +754,8 @@ them:
   tables and the histogram keep the free clock, because the buffer scans
   and the engine run while a group is closed. The histogram once had a
   gate in front of its row gates, and every RAM clock now passes one gate
-  level, at the cost of a small idle power at the row gates' clock pins
-  while the engine is idle.
+  level, at the cost of a small power at the row gates' clock pins while
+  the engine waits.
 - The trigger unit holds its registers, behind a gate of its own, while
   the block is triggerless and its queue is drained.
 - The group's leading-edge flag gate of the coincidence trigger takes the

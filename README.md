@@ -160,9 +160,9 @@ specification states are in the [interface specification](doc/interface.rst).
 | Internal trigger stamp and `o_coinc`, 8 channels, pairs at every difference up to window + 1 | as specified | as specified in every run | `make test-tdc_coinc` |
 | Time-walk correction, 64 channels, TOT at 4 MHz each, stream ready 90%, a bank switch and a reload of the free bank | every word matched, no hit lost | 18,871 words matched, 681 hits corrected, none lost | `make test-tdc_walk64` (walk64) |
 | Walked pulses against a reference channel, time difference before and after correction | none stated (each segment's mean within 1 LSB plus three standard errors of the fit error) | before: mean 381.5 LSB, RMS 506.0 LSB; after: mean -2.4 LSB, RMS 27.6 LSB; every segment within its bound | `make test-walk_measure` |
-| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -199.2 ps, total -17,258 ps, 257 failing endpoints, none in the trigger unit, the item cursors or the time-walk unit (before the release head and cursor changes -100.7 ps, -12,395 ps, 634; before this release's timing work -100.8 ps, -8,961 ps, 269) | `make synth` |
-| Timing by ideal clocks, 8 channels, slow corner | no negative slack | met, worst slack +35.0 ps (before the release head and cursor changes -32.8 ps, -875 ps, 45; before this release's timing work -50.8 ps, -753 ps, 19) | `make synth-layout` |
-| Clock by the estimate of the layout in synthesis | met | met, 6 ps to spare (64 channels), 12 ps (8 channels) | `make synth`, `make synth-layout` |
+| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -108.0 ps, total -8,110 ps, 142 failing endpoints, 140 of them the lookup's hit into the cluster accumulator's width sums (with clustering before the clustering timing changes -70.8 ps, -1,650 ps, 43) | `make synth` |
+| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -39.4 ps, total -1,614 ps, 60 failing endpoints, 52 of them the arbiter's count into the FIFO heads (with clustering before the clustering timing changes -22.7 ps, -108 ps, 6) | `make synth-layout` |
+| Clock by the estimate of the layout in synthesis | met | met, 4 ps to spare (64 channels), 1 ps (8 channels) | `make synth`, `make synth-layout` |
 | Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout | `make pnr` |
 | Setup slack of the layout, WC / BC | no negative slack | +105.8 ps / +365.1 ps | `make pnr` |
 | Hold slack of the layout, WC / BC | no negative slack | +45.3 ps / +16.8 ps, with 6,264 hold buffers (25,184 with the earlier 50 ps margin) | `make pnr` |
@@ -197,12 +197,11 @@ figure.
   specification leaves open whether a closing cluster finds a free slot,
   so in the random, stall and overload runs of `tdc_cluster` many clusters
   are checked only for a consistent outcome and counters.
-- Timing by ideal clocks is still missed at 64 channels (Measured
-  results), on a group buffer's ready into the lookup's oldest stamp
-  (-199.2 ps), a group buffer's window pointers, an assembler's window
-  flags and the arbiter count's fan-out, because these families were not
-  among the seven reworked, and their slack moves by up to 170 ps between
-  runs of trees that differ elsewhere
+- Timing by ideal clocks is missed in both builds (Measured results), on
+  the lookup's hit into the cluster accumulator's width sums (-108.0 ps)
+  and the arbiter's count into the FIFO heads and its oldest-stamp tree,
+  because these families were not reworked, and their slack moves by up
+  to 170 ps between runs of trees that differ elsewhere
   ([Implementation](doc/implementation.rst), Timing).
 - The layout's hold slack at the fast corner (Measured results) relies on
   60 ps of extra margin into the output ports during global route repair,
