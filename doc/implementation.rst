@@ -32,15 +32,28 @@ figures, before clustering, are given beside them.
    * - Register bits behind clock gates
      - 98.7%
      - 98.6%
-   * - Worst / total slack by ideal clocks
-     - -70.8 / -1,650 ps (43 failing endpoints)
-     - -22.7 / -108 ps (6 failing endpoints)
-   * - The same, before clustering
+     - 98.5%
+   * - Worst / total slack by ideal clocks, tree of the time-walk release
+       before the timing work below
+     - -100.8 / -8,961 ps (269 failing endpoints)
+     - -50.8 / -753 ps (19 failing endpoints)
+   * - The same, after the first five changes below
+     - -100.6 / -2,538 ps (133 failing endpoints)
+     - -37.7 / -432 ps (12 failing endpoints)
+   * - The same, with the cluster fields in the package, before the last
+       two changes below
+     - -100.7 / -12,395 ps (634 failing endpoints)
+     - -32.8 / -875 ps (45 failing endpoints)
+   * - The same, release of the time-walk unit
      - -199.2 / -17,258 ps (257 failing endpoints)
      - +35.0 ps (no failing endpoint)
-   * - Layout estimate
-     - met by 5 ps (6 ps before)
-     - met by 6 ps (12 ps before)
+   * - The same, with clustering, before the clustering timing changes
+       below
+     - -70.8 / -1,650 ps (43 failing endpoints)
+     - -22.7 / -108 ps (6 failing endpoints)
+   * - The same, final RTL
+     - -108.0 / -8,110 ps (142 failing endpoints)
+     - -39.4 / -1,614 ps (60 failing endpoints)
 
 Clustering adds 83,680 cells and 14,436 registers at 64 channels, and 9,403
 cells and 1,944 registers at eight. Every register of the cluster finder,
@@ -82,98 +95,47 @@ These changes of earlier releases took away the families that led before:
   clip applied, so the release compare starts at a register rather than
   behind the queue's read mux.
 
-The endpoints that fail in the clustering release are these, each family a
-start and an end register with the indices stripped:
+With clustering, these changes took away the families of the tree
+before them:
 
-.. list-table::
-   :header-rows: 1
+- The group buffer keeps the stop pointer of the window being scanned in
+  a register of its own, which follows both writes of the stop pointers,
+  so the slot mux no longer sits in front of the end pointer (11
+  endpoints at 64 channels).
+- The register block's saturating counters select the high bits or
+  their increment by the carry of the low bits (6 endpoints).
+- The edge assembler tests the image window for each of its three bases
+  and lets the restart decodes select the result (3 endpoints).
+- The register block tests the refusals of an access on the address
+  beside the decode, so only the final select follows the decode into
+  ``sel_r`` (all 6 endpoints at eight channels).
+- The cluster finder decodes its closing runs ahead of their register,
+  so its slot assignment starts from flops (23 endpoints).
 
-   * - Build
-     - Start
-     - End
-     - Worst (ps)
-     - Endpoints
-     - Total (ps)
-   * - 64
-     - ``u_finder.close_link_r``
-     - ``u_accumulator.sum_r``
-     - -70.8
-     - 14
-     - -630
-   * - 64
-     - ``u_finder.close_link_r``
-     - two inserted clock gates of ``u_accumulator.pending_r``
-     - -66.3
-     - 2
-     - -68
-   * - 64
-     - ``u_finder.close_link_r``
-     - ``u_accumulator.flags_r``
-     - -58.8
-     - 3
-     - -176
-   * - 64
-     - ``u_finder.close_link_r``
-     - ``u_accumulator.pending_r``
-     - -49.5
-     - 4
-     - -164
-   * - 64
-     - ``u_buffer.win_rd_r``
-     - ``u_buffer.end_ptr_r``
-     - -41.1
-     - 11
-     - -451
-   * - 64
-     - ``lost_inc_r`` (top level)
-     - ``u_regs.lost_count_r``
-     - -36.7
-     - 6
-     - -113
-   * - 64
-     - ``u_assembler.cfg_a``
-     - ``u_assembler.in_window_r``
-     - -25.2
-     - 3
-     - -48
-   * - 8
-     - ``i_paddr``
-     - ``u_regs.sel_r``
-     - -22.7
-     - 6
-     - -108
+At 64 channels 142 endpoints still fail:
 
-The first four families are one path, and they are the only failing paths
-that touch the clustering units. All 23 endpoints are in group 2, and all
-start at ``g_group[2].u_group.u_finder.close_link_r[2]``. They end at
-``g_group[2].u_group.u_accumulator`` in 14 bits of ``sum_r`` between 48
-and 71, ``flags_r[8:6]``, ``pending_r[11:8]`` and the gates
-``clockgate$_4273`` and ``clockgate$_4274`` in front of ``pending_r``. The
-worst path runs through 17 cells: a full adder whose carry input takes
-283 ps at a slew of 366 ps, then an OR5 with 15 loads and an inverter with
-28 loads (237 ps) into the AO33 at the register's input. The same path
-meets in the other seven groups, whose RTL is the same, so its margin is
-small in every group and negative where synthesis mapped it this way.
+- 140 start at the lookup's hit and end at the cluster accumulator's
+  width sums (-108.0 ps). This is the only failing family that touches
+  the clustering units.
+- One ends at an encoder's count flag from the power controller's
+  configuration delay, and one at an assembler's edge register.
 
-No failing path passes through a decision matcher (``u_match``), through a
-channel head's cluster decision into the arbiter, or through the
-accumulator's held count into the group buffer, in either build.
+At eight channels 60 endpoints fail. 52 start at the arbiter's count and
+end at the FIFO heads through the age check and the pop (-31.3 ps), 4
+end at the merger's emit cursor from the coarse timer (-39.4 ps, the
+worst path), and 4 at a time-walk RAM's address.
 
-The other families are those of earlier rounds. The window pointer family
-is in group 3, and the assembler family in group 0 channels 6 and 7 and
-group 5 channel 6. The lost-hit increments reach the counters of channels
-30, 50 and 60 in the register block. At eight channels only the APB select
-fails, from ``i_paddr[4]`` into ``sel_r[5:0]``, which met by 35 ps before
-clustering and fails on the same select logic as in the time-walk release.
-
-The lookup's oldest stamp (-199.2 ps before), the arbiter's count into the
-oldest-stamp tree, the register block's trigger count and the power
-controller's shared state no longer fail, which we did not trace. Runs of
-two trees that differ in one unit have moved
-the worst slack of unchanged units by up to 170 ps, so these figures are
-noisy. The latest path of the layout estimate runs from ``i_rst_n`` to
-``o_pslverr`` at 64 channels and from a group's power controller state to
-an encoder's count at eight.
+Runs of two trees that differ by a few lines in one unit moved the worst
+slack of unchanged units by up to 100 ps, so these figures are noisy.
+Before clustering, two changes that touched neither the lookup nor the
+group buffer's ready moved the family between them from -27.0 ps to
+-199.2 ps. Here the arbiter's count into the FIFO heads failed at eight
+channels only after changes in other units, and the 64-channel run of the
+same tree before the finder change showed it and the lookup's oldest stamp
+again (-116.0 ps worst). The
+layout estimate meets the clock by 4 ps at 64 channels and by 1 ps at
+eight, and the routed layout of the tree before these changes met it by
+44.4 ps at WC (section Layout).
 
 Layout
 ------
@@ -939,7 +901,10 @@ them:
   group buffer RAM's write port is clocked behind the group clock, so an
   idle group toggles none of its gates. Its read port, the calibration
   tables and the histogram keep the free clock, because the buffer scans
-  and the engine run while a group is closed.
+  and the engine run while a group is closed. The histogram once had a
+  gate in front of its row gates, and every RAM clock now passes one gate
+  level, at the cost of a small power at the row gates' clock pins while
+  the engine waits.
 - The trigger unit holds its registers, behind a gate of its own, while
   the block is triggerless and its queue is drained.
 - The group's leading-edge flag gate of the coincidence trigger takes the
@@ -950,7 +915,9 @@ The encoder's configuration stages once loaded each only when its input
 differed from it, which leaves the same value as loading it always, so
 synthesis dropped the enable and clocked these 100 registers a channel in
 every awake cycle. They now shift together behind a gate of their own, open
-while any stage differs from the one before it.
+while any stage differs from the one before it. The power controller's
+configuration delay is the same circuit, so both are one module
+(``tw_cfg_delay``) with the type and depth of its stages as parameters.
 
 The trigger unit's queue had about 17 inserted gates an entry on the free
 clock, and its pointers and pending flags had none, so holding the queue by
@@ -959,7 +926,7 @@ readers, the windows and the stale horizon, and is closed while the block
 is triggerless with the queue drained. The arbiter's oldest-stamp tree
 loads only while its inputs can hold an age, and the group buffer's time
 index, held windows and read stages, the code-density engine's increment
-stages, build pass and histogram, and the power controller's configuration
+stages and build pass, and the power controller's configuration
 delay and idle state each have gates of their own. The count chain beside
 the arbiter's ages and the group buffer's span registers still load every
 cycle, because their values follow the coarse count.
