@@ -484,8 +484,9 @@ module tw_formal_events #(
 
   // ENVIRONMENT
   // Records are written as in the frames proofs: within FE_LATENCY cycles of
-  // their stamp, in stamp order per FIFO, with zero codes, no open pulse and
-  // no wait for a cluster decision, and the tracked hit at most once.
+  // their stamp, in stamp order per FIFO, with zero codes, no open pulse,
+  // no cluster decision or flag for the finder, and the tracked hit at most
+  // once.
   logic [CHANNELS-1:0][1:0] write_ok;
   logic [CHANNELS-1:0] in_order;
   stamp_t [CHANNELS-1:0] last_stamp_r;
@@ -518,7 +519,7 @@ module tw_formal_events #(
             && wr_rec[ch][port].code == '0 && wr_rec[ch][port].tot_cycles == '0
             && wr_rec[ch][port].trail_code == '0 && !wr_rec[ch][port].enc_err
             && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL
-            && !wr_rec[ch][port].cluster);
+            && !wr_rec[ch][port].cluster && wr_rec[ch][port].dec == '0);
       end
     end
   end
@@ -583,6 +584,8 @@ module tw_formal_events #(
 
   always_comb begin
     assume (i_rst_n == !start_r);
+    // No record carries the cluster entry's edge type.
+    assume (tracked_edge != EDGE_CLUSTER);
     assume (i_step != '0 && (STEP_W + 1)'(count_r[STEP_W-1:0]) + i_step <= (STEP_W + 1)'(INDEX_STEP));
     if (SLOT_STEPS) begin
       assume (i_step == (STEP_W + 1)'(1)
@@ -591,6 +594,7 @@ module tw_formal_events #(
     if (!start_r) begin
       assume (write_ok == '1);
       assume (drop_wait == '0);
+      assume (u_group.lead_cluster == '0);
       assume (in_order == '1);
       assume (u_group.tot_open == '0);
       assume (write_match != 2'b11);

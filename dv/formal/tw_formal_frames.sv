@@ -99,6 +99,8 @@ module tw_formal_frames #(
       .o_snoop_channel (),
       .o_snoop_code    (),
       .o_snoop_res     (),
+      .i_coinc_on      (1'b0),
+      .o_lead          (),
       .i_cluster_window('0),
       .i_cluster_breaks('0),
       .i_cluster_cut   (1'b0),
@@ -301,7 +303,8 @@ module tw_formal_frames #(
   // The tracked hit is written once at most.
   // Codes, TOT widths and table entries only travel with a hit, so they are
   // held at zero to keep the solver's load down.
-  // Clustering is off, so no record waits for a cluster decision.
+  // Clustering is off, so no record waits for a cluster decision or carries
+  // one, and no leading-edge flag is raised for the cluster finder.
   logic [CHANNELS-1:0][1:0] write_ok;
   logic [CHANNELS-1:0] in_order;
   stamp_t [CHANNELS-1:0] last_stamp_r;
@@ -335,17 +338,20 @@ module tw_formal_frames #(
             && wr_rec[ch][port].code == '0 && wr_rec[ch][port].tot_cycles == '0
             && wr_rec[ch][port].trail_code == '0 && !wr_rec[ch][port].enc_err
             && !wr_rec[ch][port].bypass && wr_rec[ch][port].res == RES_FULL
-            && !wr_rec[ch][port].cluster);
+            && !wr_rec[ch][port].cluster && wr_rec[ch][port].dec == '0);
       end
     end
   end
 
   always_comb begin
     assume (i_rst_n == !start_r);
+    // No record carries the cluster entry's edge type.
+    assume (tracked_edge != EDGE_CLUSTER);
     assume (i_step != '0 && (STEP_W + 1)'(count_r[STEP_W-1:0]) + i_step <= (STEP_W + 1)'(INDEX_STEP));
     if (!start_r) begin
       assume (write_ok == '1);
       assume (drop_wait == '0);
+      assume (u_group.lead_cluster == '0);
       assume (in_order == '1);
       assume (u_group.tot_open == '0);
       assume (write_match != 2'b11);
