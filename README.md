@@ -129,7 +129,7 @@ each step, their versions and the commands are described in
 | `make mutants` | planted faults applied to copies of the tree, see [Mutants](dv/mutants/README.rst) |
 | `make synth` | synthesis of the 64-channel design at the ASAP7 slow corner |
 | `make synth-layout` | synthesis of the 8-channel build |
-| `make power` | power of the 8-channel netlist in six runs, see [Implementation](doc/implementation.rst) |
+| `make power` | power of the 8-channel netlist in seven runs, see [Implementation](doc/implementation.rst) |
 | `make pnr` | synthesis, layout of the 8-channel build at both corners, report check and equivalence of the routed netlist, outside CI |
 | `make gate` | the synthesized 8-channel netlist (or the routed one, `GATE_NETLIST=.../6_final.v`) from an unknown state: reset and a triggerless run, outside CI |
 | `make resolution` | time-difference resolution target, outside CI, see [Verification](doc/verification.rst) |
@@ -163,11 +163,11 @@ specification states are in the [interface specification](doc/interface.rst).
 | Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -108.0 ps, total -8,110 ps, 142 failing endpoints, 140 of them the lookup's hit into the cluster accumulator's width sums (with clustering before the clustering timing changes -70.8 ps, -1,650 ps, 43) | `make synth` |
 | Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -39.4 ps, total -1,614 ps, 60 failing endpoints, 52 of them the arbiter's count into the FIFO heads (with clustering before the clustering timing changes -22.7 ps, -108 ps, 6) | `make synth-layout` |
 | Clock by the estimate of the layout in synthesis | met | met, 4 ps to spare (64 channels), 1 ps (8 channels) | `make synth`, `make synth-layout` |
-| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout | `make pnr` |
-| Setup slack of the layout, WC / BC | no negative slack | +105.8 ps / +365.1 ps | `make pnr` |
-| Hold slack of the layout, WC / BC | no negative slack | +45.3 ps / +16.8 ps, with 6,264 hold buffers (25,184 with the earlier 50 ps margin) | `make pnr` |
-| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
-| Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
+| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (clustering RTL before its timing and gating changes; 47.6% utilization, 158,887 cells) | `make pnr` |
+| Setup slack of the layout, WC / BC | no negative slack | +44.4 ps / +374.0 ps (same tree) | `make pnr` |
+| Hold slack of the layout, WC / BC | no negative slack | +41.2 ps / +14.0 ps, with 8,897 hold buffers (same tree) | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent (same tree) | `make pnr` |
+| Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched (same tree) | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.926 (0.873 of the cells; full 6.326 mW, was 7.617) | `make power` |
 | Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.461 with the macros, 0.161 of the cells (idle 2.917 mW, was 3.579) | `make power` |
 | Line coverage of the RTL | at least 90% | 96.5% (2,687 of 2,785 lines) | `make coverage` |
