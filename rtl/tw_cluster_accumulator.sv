@@ -4,6 +4,7 @@ module tw_cluster_accumulator #(
 ) (
     input  logic                                                                   i_clk,
     input  logic                                                                   i_rst_n,
+    input  logic                                                                   i_test_mode,
     // slots written by the finder
     input  logic                   [tw_pkg::CLUSTER_SLOTS-1:0]                     i_alloc_valid,
     input  tw_pkg::cluster_alloc_t [tw_pkg::CLUSTER_SLOTS-1:0]                     i_alloc,
@@ -70,6 +71,21 @@ module tw_cluster_accumulator #(
   logic [SLOTS-1:0] write_slot;
   logic [SLOTS-1:0] release_slot;
 
+  // CLOCK GATE
+  // The loss report stage below stays on the group clock, because its
+  // sources must see only a flop and the report valids would otherwise
+  // reach the gate enable in the same cycle.
+  logic acc_clk;
+  logic clock_enable;
+
+  tw_clock_gate u_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (clock_enable),
+      .o_clk      (acc_clk)
+  );
+
   // LOSS REPORTS
   // Reports are registered before they are counted, so that the sources,
   // among them the arbiter's age check, see only a flop.
@@ -112,6 +128,8 @@ module tw_cluster_accumulator #(
   logic                                                 pass_in;
   logic       [       SLOTS-1:0]                        member_slot;
   logic       [      SLOT_W-1:0]                        slot_in;
+  hit_flags_t                                           member_flags;
+  logic       [     WIDTH_W-1:0]                        member_width;
   member_t                                              incoming;
   logic                                                 first_member;
   logic                                                 take_time;
@@ -122,8 +140,13 @@ module tw_cluster_accumulator #(
   logic       [       SLOTS-1:0][CLUSTER_ACC_SUM_W-1:0] sum_next;
 
   assign member_in = i_hit_valid && i_hit.dec.member;
-  assign pass_in   = i_hit_valid && !i_hit.dec.member;
-  assign slot_in   = i_hit.dec.slot;
+  assign pass_in = i_hit_valid && !i_hit.dec.member;
+
+  // Member fields are taken through the member flag, so the passing hit bus
+  // does not toggle the slot registers' inputs.
+  assign slot_in = i_hit.dec.slot & {SLOT_W{member_in}};
+  assign member_flags = i_hit.flags & {$bits(hit_flags_t) {member_in}};
+  assign member_width = i_hit.width & {WIDTH_W{member_in}};
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -131,9 +154,9 @@ module tw_cluster_accumulator #(
     end
   end
 
-  assign incoming.stamp = i_hit.stamp;
-  assign incoming.fine = i_hit.fine;
-  assign incoming.channel = i_hit.channel[GROUP_CHAN_W-1:0];
+  assign incoming.stamp = i_hit.stamp & {STAMP_W{member_in}};
+  assign incoming.fine = i_hit.fine & {FINE_W{member_in}};
+  assign incoming.channel = i_hit.channel[GROUP_CHAN_W-1:0] & {GROUP_CHAN_W{member_in}};
 
   assign first_member = (mask_r[slot_in] == '0);
   assign take_time = first_member || before_in_time(incoming, by_time_r[slot_in]);
@@ -143,16 +166,16 @@ module tw_cluster_accumulator #(
 
   assign offset = incoming.channel - alloc_r[slot_in].first;
   assign mask_next = mask_r[slot_in] | (MEMBERS_MAX'(1) << offset);
-  assign flags_next = flags_r[slot_in] | i_hit.flags;
+  assign flags_next = flags_r[slot_in] | member_flags;
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      sum_next[slot] = sum_r[slot] + CLUSTER_ACC_SUM_W'(i_hit.width);
+      sum_next[slot] = sum_r[slot] + CLUSTER_ACC_SUM_W'(member_width);
     end
   end
 
   // SLOT REGISTERS
   // A slot loads on its allocation, a member, a loss report or its release.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge acc_clk) begin
     if (!i_rst_n) begin
       allocated_r <= '0;
     end else begin
@@ -166,7 +189,7 @@ module tw_cluster_accumulator #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge acc_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
       mask_r <= '0;
@@ -188,7 +211,7 @@ module tw_cluster_accumulator #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge acc_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (i_alloc_valid[slot]) begin
         alloc_r[slot] <= i_alloc[slot];
@@ -223,6 +246,7 @@ module tw_cluster_accumulator #(
   // An entry takes a cycle in which no hit passes, lowest slot first.
   logic write_any;
   logic [SLOTS-1:0] write_first;
+  logic block_nxt;
 
   always_comb begin
     logic seen;
@@ -294,11 +318,13 @@ module tw_cluster_accumulator #(
 
   // A completed entry that found no gap holds the lookup's intake from the
   // next cycle, until the records already inside have passed.
-  always_ff @(posedge i_clk) begin
+  assign block_nxt = (writable & ~write_slot) != '0;
+
+  always_ff @(posedge acc_clk) begin
     if (!i_rst_n) begin
       o_block <= 1'b0;
     end else begin
-      o_block <= (writable & ~write_slot) != '0;
+      o_block <= block_nxt;
     end
   end
 
@@ -339,7 +365,7 @@ module tw_cluster_accumulator #(
       leaf_stamp[slot] = by_stamp_r[slot].stamp;
     end
     leaf_valid[SLOTS] = member_in;
-    leaf_stamp[SLOTS] = i_hit.stamp;
+    leaf_stamp[SLOTS] = incoming.stamp;
   end
 
   always_comb begin
@@ -361,7 +387,7 @@ module tw_cluster_accumulator #(
 
   assign oldest_load = member_in || wrote_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge acc_clk) begin
     if (!i_rst_n) begin
       wrote_r <= 1'b0;
       oldest_valid_r <= 1'b0;
@@ -373,7 +399,7 @@ module tw_cluster_accumulator #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge acc_clk) begin
     if (oldest_load) begin
       oldest_stamp_r <= oldest_stamp_nxt;
     end
@@ -386,6 +412,12 @@ module tw_cluster_accumulator #(
   assign o_busy = (allocated_r != '0) || wrote_r;
   assign o_slot_free = ~allocated_r;
 
+  // GATE ENABLE
+  // Open for a member, a counted loss, an allocation, a completed slot, a
+  // held block and the oldest stamp's load after the last write.
+  assign clock_enable = member_in || (i_alloc_valid != '0) || (lost_valid_r != '0)
+      || (complete != '0) || o_block || wrote_r;
+
   // ASSERTIONS
   logic [SLOTS-1:0][REPORT_W:0] taken;  // members and losses counted this cycle
 
@@ -394,6 +426,13 @@ module tw_cluster_accumulator #(
       taken[slot] = (REPORT_W + 1)'(member_slot[slot]) + (REPORT_W + 1)'(lost_count[slot]);
     end
   end
+
+  // With the enable low every gated register would keep its value, so a
+  // closed gate loses nothing.
+  a_gate_open_for_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !clock_enable |-> (i_alloc_valid == '0) && (member_slot == '0) && (lost_count == '0)
+      && (release_slot == '0) && (block_nxt == o_block) && (write_any == wrote_r) && !oldest_load);
 
   a_member_for_open_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -371,6 +371,7 @@ module tw_group #(
   ) u_accumulator (
       .i_clk         (group_clk),
       .i_rst_n       (i_rst_n),
+      .i_test_mode   (i_test_mode),
       .i_alloc_valid (alloc_valid),
       .i_alloc       (alloc),
       .i_hit_valid   (hit_valid),
