@@ -129,7 +129,7 @@ each step, their versions and the commands are described in
 | `make mutants` | planted faults applied to copies of the tree, see [Mutants](dv/mutants/README.rst) |
 | `make synth` | synthesis of the 64-channel design at the ASAP7 slow corner |
 | `make synth-layout` | synthesis of the 8-channel build |
-| `make power` | power of the 8-channel netlist in six runs, see [Implementation](doc/implementation.rst) |
+| `make power` | power of the 8-channel netlist in seven runs, see [Implementation](doc/implementation.rst) |
 | `make pnr` | synthesis, layout of the 8-channel build at both corners, report check and equivalence of the routed netlist, outside CI |
 | `make gate` | the synthesized 8-channel netlist (or the routed one, `GATE_NETLIST=.../6_final.v`) from an unknown state: reset and a triggerless run, outside CI |
 | `make resolution` | time-difference resolution target, outside CI, see [Verification](doc/verification.rst) |
@@ -160,14 +160,14 @@ specification states are in the [interface specification](doc/interface.rst).
 | Internal trigger stamp and `o_coinc`, 8 channels, pairs at every difference up to window + 1 | as specified | as specified in every run | `make test-tdc_coinc` |
 | Time-walk correction, 64 channels, TOT at 4 MHz each, stream ready 90%, a bank switch and a reload of the free bank | every word matched, no hit lost | 18,871 words matched, 681 hits corrected, none lost | `make test-tdc_walk64` (walk64) |
 | Walked pulses against a reference channel, time difference before and after correction | none stated (each segment's mean within 1 LSB plus three standard errors of the fit error) | before: mean 381.5 LSB, RMS 506.0 LSB; after: mean -2.4 LSB, RMS 27.6 LSB; every segment within its bound | `make test-walk_measure` |
-| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -199.2 ps, total -17,258 ps, 257 failing endpoints, none in the trigger unit, the item cursors or the time-walk unit (before the release head and cursor changes -100.7 ps, -12,395 ps, 634; before this release's timing work -100.8 ps, -8,961 ps, 269) | `make synth` |
-| Timing by ideal clocks, 8 channels, slow corner | no negative slack | met, worst slack +35.0 ps (before the release head and cursor changes -32.8 ps, -875 ps, 45; before this release's timing work -50.8 ps, -753 ps, 19) | `make synth-layout` |
-| Clock by the estimate of the layout in synthesis | met | met, 6 ps to spare (64 channels), 12 ps (8 channels) | `make synth`, `make synth-layout` |
-| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout | `make pnr` |
-| Setup slack of the layout, WC / BC | no negative slack | +105.8 ps / +365.1 ps | `make pnr` |
-| Hold slack of the layout, WC / BC | no negative slack | +45.3 ps / +16.8 ps, with 6,264 hold buffers (25,184 with the earlier 50 ps margin) | `make pnr` |
-| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
-| Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
+| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -108.0 ps, total -8,110 ps, 142 failing endpoints, 140 of them the lookup's hit into the cluster accumulator's width sums (with clustering before the clustering timing changes -70.8 ps, -1,650 ps, 43) | `make synth` |
+| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -39.4 ps, total -1,614 ps, 60 failing endpoints, 52 of them the arbiter's count into the FIFO heads (with clustering before the clustering timing changes -22.7 ps, -108 ps, 6) | `make synth-layout` |
+| Clock by the estimate of the layout in synthesis | met | met, 4 ps to spare (64 channels), 1 ps (8 channels) | `make synth`, `make synth-layout` |
+| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (clustering RTL before its timing and gating changes; 47.6% utilization, 158,887 cells) | `make pnr` |
+| Setup slack of the layout, WC / BC | no negative slack | +44.4 ps / +374.0 ps (same tree) | `make pnr` |
+| Hold slack of the layout, WC / BC | no negative slack | +41.2 ps / +14.0 ps, with 8,897 hold buffers (same tree) | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent (same tree) | `make pnr` |
+| Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched (same tree) | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.926 (0.873 of the cells; full 6.326 mW, was 7.617) | `make power` |
 | Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.461 with the macros, 0.161 of the cells (idle 2.917 mW, was 3.579) | `make power` |
 | Line coverage of the RTL | at least 90% | 96.5% (2,687 of 2,785 lines) | `make coverage` |
@@ -176,7 +176,7 @@ specification states are in the [interface specification](doc/interface.rst).
 | Proofs at the proof build's size | every one passes | 16 of 16 pass: 12 unbounded by induction, the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows: 60 killed, 6 proved equivalent, 1 waived (d10-01 proved in a later run of its own) | `make mutants` |
 | Clustering, 64 channels, clustered Poisson 4 MHz a channel, LEAD, stream ready 90% | every word matched, every loss counted | 6,233 words sent against 10,927 for the same traffic with clustering off (43% fewer), 3,129 cluster words carrying 7,823 hits, none lost | `make test-tdc_cluster64` (cluster64, cluster64_off) |
-| Clustering, 8 channels, the cases of the specification | every word matched against the model | 26 of 26 runs in both simulators | `make test-tdc_cluster` |
+| Clustering, 8 channels, the cases of the specification | every word matched against the model | 27 of 27 runs in both simulators | `make test-tdc_cluster` |
 | Cluster finder against an independent model of the rules, 8, 2 and 1 channels | every output matched cycle by cycle | 28 of 28 runs in both simulators | `make test-cluster_finder`, `test-cluster_finder_two`, `test-cluster_finder_one` |
 | `make ci` on eight cores | half an hour | not measured on an idle machine; 83 minutes on a clean clone while other jobs loaded the machine (load average 10 to 35), 633 of 634 checks passing, the one failure the d10-01 proof at its time limit, since proved under the context's readout assumption | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
@@ -197,12 +197,11 @@ figure.
   specification leaves open whether a closing cluster finds a free slot,
   so in the random, stall and overload runs of `tdc_cluster` many clusters
   are checked only for a consistent outcome and counters.
-- Timing by ideal clocks is still missed at 64 channels (Measured
-  results), on a group buffer's ready into the lookup's oldest stamp
-  (-199.2 ps), a group buffer's window pointers, an assembler's window
-  flags and the arbiter count's fan-out, because these families were not
-  among the seven reworked, and their slack moves by up to 170 ps between
-  runs of trees that differ elsewhere
+- Timing by ideal clocks is missed in both builds (Measured results), on
+  the lookup's hit into the cluster accumulator's width sums (-108.0 ps)
+  and the arbiter's count into the FIFO heads and its oldest-stamp tree,
+  because these families were not reworked, and their slack moves by up
+  to 170 ps between runs of trees that differ elsewhere
   ([Implementation](doc/implementation.rst), Timing).
 - The layout's hold slack at the fast corner (Measured results) relies on
   60 ps of extra margin into the output ports during global route repair,
