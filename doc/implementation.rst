@@ -294,7 +294,9 @@ full resolution, with clustering on:
 Runs
 ~~~~
 
-All figures are of the clustering release. The requirement's figure is the
+The figures are of the clustering release with the accumulator behind its
+own gate (the walk run did not finish on that tree, so its figure is from
+the tree before that change). The requirement's figure is the
 total with the macros, and the ratios against the two targets are given in
 Tewkesbury-TDC, section Measured results. The before columns are the same
 runs of the release before clustering.
@@ -308,42 +310,45 @@ runs of the release before clustering.
      - Cells, before / now (mW)
    * - full
      - Poisson pulses at 8 MHz on every channel, full resolution, LEAD
-     - 6.326 / 6.489
-     - 3.671 / 3.836
+     - 6.326 / 6.385
+     - 3.671 / 3.731
    * - half
      - the same in half resolution
-     - 5.860 / 6.024
-     - 3.205 / 3.370
+     - 5.860 / 5.919
+     - 3.205 / 3.265
    * - idle
      - every channel enabled, no hits
-     - 2.917 / 2.927
-     - 0.590 / 0.601
+     - 2.917 / 2.926
+     - 0.590 / 0.600
    * - off
      - every channel disabled
-     - 2.897 / 2.908
+     - 2.897 / 2.907
      - 0.570 / 0.581
    * - tot
      - the full run's pulses in TOT mode, calibrated, MODE.walk clear
-     - 6.885 / 7.056
-     - 3.879 / 4.053
+     - 6.885 / 6.944
+     - 3.879 / 3.941
    * - walk
      - the same with MODE.walk set
-     - 7.069 / 7.238
+     - 7.069 / 7.238 (before the accumulator's gate)
      - 3.908 / 4.082
    * - cluster
      - showers of two to four neighbouring channels, 8 MHz a channel on
        average, LEAD, clustering on with a window of two cycles
-     - 6.571
-     - 4.120
+     - 6.520
+     - 4.069
 
-Idle draws 0.157 of the full run's cells and 0.451 with the macros. Half
-resolution draws 0.879 of the cells and 0.928 with the macros. The 18
+Idle draws 0.161 of the full run's cells and 0.458 with the macros. Half
+resolution draws 0.875 of the cells and 0.927 with the macros. The 18
 macros draw 2.327 mW idle (2.32 mW of it their leakage of 129 uW each,
 whatever their size), which alone is 0.36 of the full total.
 
-Per unit (mW). The before columns are the full and idle runs of the
-release before clustering, repeated on that tree (a scratch copy that is
-not part of the product), where they gave 6.326 and 2.917 mW again:
+Per unit (mW), measured before the accumulator's own gate, which took the
+accumulator to 0.027 mW in the full run and 0.102 mW in the cluster run
+and changed no other unit by more than a few uW. The before columns are
+the full and idle runs of the release before clustering, repeated on that
+tree (a scratch copy that is not part of the product), where they gave
+6.326 and 2.917 mW again:
 
 .. list-table::
    :header-rows: 1
@@ -610,44 +615,42 @@ timing tool (5 to 13 minutes each on a shared machine, two at a time).
 Clustering off
 ~~~~~~~~~~~~~~
 
-With clustering off, the runs with hits rise by 0.163 to 0.171 mW, and the
-runs without hits by 0.011 mW. This is more than the added cells' leakage
-(1.4 uW over the netlist, 1.0 uW of it in the three clustering units), so
-clustering is not free while it is off. Most of the rise is in the cluster
-accumulator:
+The first measurement of the clustering RTL showed the runs with hits
+0.163 to 0.171 mW above the release before it, most of it (0.129 mW) in
+the cluster accumulator: its 70 inserted clock gates took the group clock
+in every awake cycle, and the inputs of 192 of its registers followed the
+lookup's hit bus. The accumulator's slot registers now sit behind a gate
+of their own, open only in a cycle with a member, a counted loss, an
+allocation, a completed slot or a pending write, and the member fields
+reach them only with a member. That took the accumulator from 0.129 to
+0.027 mW in the full run and the full run from 6.489 to 6.385 mW.
 
-- The accumulator draws 0.129 mW in the full run, 0.054 mW in its
-  registers and 0.073 mW at its 70 inserted clock gates. The activity
-  file shows that none of its registers loads in the window and that every
-  gated clock stays still. The gates' clock pins take the group clock in
-  every cycle that the group is awake, and the D pins of 192 of its 502
-  registers follow the lookup's hit bus, which passes through the unit to
-  the group buffer. Idle, with the group gate closed, the unit draws
-  0.6 uW.
+The full run is still 0.059 mW above the release before clustering, more
+than the added cells' leakage (1.4 uW over the netlist), so clustering is
+not free while it is off:
+
+- The accumulator's loss-report stage (34 flops of report slots) stays on
+  the group clock with enable multiplexers, 0.020 mW, because moving it
+  behind the new gate would put the 17 report valids into the gate's
+  enable in the cycle they arrive, on the arbiter's age-check path, which
+  the layout has not been checked for. Three inserted gates draw 3.2 uW
+  and the new gate 1.1 uW.
 - The lookup draws 0.016 mW more, because each converted hit now carries
   its cluster decision. The channel FIFOs, edge assemblers, arbiter and
   named gates add 0.002 to 0.007 mW each with hits, because every record
   now carries its cluster flags.
 - Without hits, the three item cursors draw 1.3 to 1.4 uW more each, the
   register block 1.9 uW more for the cluster registers and the top level's
-  own cells 1.9 uW more. Idle, the finder,
-  the accumulator and the decision matchers draw 0.7, 0.6 and 0.8 uW,
-  against 0.2, 0.3 and 0.4 uW of leakage. The cursors changed with the
-  timing work after the previous release's power figures were taken, not
+  own cells 1.9 uW more. The cursors changed with the timing work, not
   with clustering.
-
-A gate of the accumulator's own, closed while no slot is allocated and no
-write is pending, would remove the part at the gates. Holding the inputs of
-the slot registers while no member arrives would remove most of the part in
-the registers. Both are RTL changes in the clustering units and are not
-made here.
 
 Clustering on
 ~~~~~~~~~~~~~
 
-The cluster run draws 6.571 mW, 0.082 mW more than the full run at a
-similar rate, and its cells 0.284 mW more. The finder draws 0.244 mW, the
-accumulator 0.152 mW and the decision matchers 0.031 mW. The RAM macros
+The cluster run draws 6.520 mW, 0.135 mW more than the full run at a
+similar rate. Before the accumulator's gate it drew 6.571 mW, with the
+finder at 0.244 mW, the accumulator at 0.152 mW (0.102 mW after the gate)
+and the decision matchers at 0.031 mW. The RAM macros
 draw 0.184 mW less and the group buffer 0.076 mW less, because 64 words
 leave in the window instead of the full run's 203 hit words. The
 formatter, merger and time-walk unit draw 0.021, 0.006 and 0.026 mW less

@@ -168,8 +168,9 @@ specification states are in the [interface specification](doc/interface.rst).
 | Hold slack of the layout, WC / BC | no negative slack | +41.2 ps / +14.0 ps, with 8,897 hold buffers (same tree) | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent (same tree) | `make pnr` |
 | Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched (same tree) | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
-| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.926 (0.873 of the cells; full 6.326 mW, was 7.617) | `make power` |
-| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.461 with the macros, 0.161 of the cells (idle 2.917 mW, was 3.579) | `make power` |
+| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.385 mW, 6.326 before clustering) | `make power` |
+| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.161 of the cells (idle 2.926 mW, 2.917 before clustering) | `make power` |
+| Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.059 mW (0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.520 mW | `make power` |
 | Line coverage of the RTL | at least 90% | 96.5% (2,687 of 2,785 lines) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.8% (3,218 of 3,324 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
@@ -203,6 +204,19 @@ figure.
   because these families were not reworked, and their slack moves by up
   to 170 ps between runs of trees that differ elsewhere
   ([Implementation](doc/implementation.rst), Timing).
+- The layout was routed on the clustering RTL before its timing changes
+  and the cluster accumulator's gate (Measured results), and not again
+  on the final RTL, for lack of time.
+- With clustering off the full power run is 0.059 mW above the release
+  before clustering, more than the added cells' leakage, mostly in the
+  lookup and record fields that carry the cluster decision and in the
+  accumulator's loss-report flops, which stay on the group clock until
+  the layout has checked the age-check path that gating them would
+  lengthen ([Implementation](doc/implementation.rst), Power).
+- The cluster proof follows a hit only to the group buffer's input, as a
+  hit word or in its slot's entry, at two channels in LEAD mode and
+  triggerless readout; the rest of the way to the stream is checked by
+  its simulation twin only ([Formal proofs](dv/formal/README.rst)).
 - The layout's hold slack at the fast corner (Measured results) relies on
   60 ps of extra margin into the output ports during global route repair,
   because the extracted clock tree reached an output register 47 ps
