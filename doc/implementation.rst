@@ -32,7 +32,6 @@ figures, before clustering, are given beside them.
    * - Register bits behind clock gates
      - 98.7%
      - 98.6%
-     - 98.5%
    * - Worst / total slack by ideal clocks, tree of the time-walk release
        before the timing work below
      - -100.8 / -8,961 ps (269 failing endpoints)
