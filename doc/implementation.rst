@@ -133,8 +133,8 @@ channels only after changes in other units, and the 64-channel run of the
 same tree before the finder change showed it and the lookup's oldest stamp
 again (-116.0 ps worst). The
 layout estimate meets the clock by 4 ps at 64 channels and by 1 ps at
-eight, and the routed layout of the tree before these changes met it by
-44.4 ps at WC (section Layout).
+eight, and the routed layout of the final RTL meets the clock with
+143.3 ps to spare at WC (section Layout).
 
 Layout
 ------
@@ -189,9 +189,13 @@ Results
 ~~~~~~~
 
 The clustering release routed on this floorplan and these settings
-unchanged. The slacks, the router's violations, the equivalence check and
-the gate runs are given in Tewkesbury-TDC, section Measured results. The
-run also gave these figures, beside those of the run before clustering:
+unchanged, both on its first RTL (the table below) and on the final RTL
+with the timing changes and the accumulator's gate. The final run gave
+158,886 standard cells, 47.6% utilization, 8,164 hold buffers, 0 router
+violations, 0 violations in the filled layout, setup slack +143.3 ps at
+WC and +377.2 ps at BC and hold slack +45.0 ps at WC and +14.7 ps at BC,
+and the routed netlist was proved equal to the RTL. The table gives the
+figures of the first run beside those of the run before clustering:
 
 .. list-table::
    :header-rows: 1

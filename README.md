@@ -163,10 +163,10 @@ specification states are in the [interface specification](doc/interface.rst).
 | Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -108.0 ps, total -8,110 ps, 142 failing endpoints, 140 of them the lookup's hit into the cluster accumulator's width sums (with clustering before the clustering timing changes -70.8 ps, -1,650 ps, 43) | `make synth` |
 | Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -39.4 ps, total -1,614 ps, 60 failing endpoints, 52 of them the arbiter's count into the FIFO heads (with clustering before the clustering timing changes -22.7 ps, -108 ps, 6) | `make synth-layout` |
 | Clock by the estimate of the layout in synthesis | met | met, 4 ps to spare (64 channels), 1 ps (8 channels) | `make synth`, `make synth-layout` |
-| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (clustering RTL before its timing and gating changes; 47.6% utilization, 158,887 cells) | `make pnr` |
-| Setup slack of the layout, WC / BC | no negative slack | +44.4 ps / +374.0 ps (same tree) | `make pnr` |
-| Hold slack of the layout, WC / BC | no negative slack | +41.2 ps / +14.0 ps, with 8,897 hold buffers (same tree) | `make pnr` |
-| Routed netlist against the RTL | equivalent | equivalent (same tree) | `make pnr` |
+| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (47.6% utilization, 158,886 standard cells) | `make pnr` |
+| Setup slack of the layout, WC / BC | no negative slack | +143.3 ps / +377.2 ps | `make pnr` |
+| Hold slack of the layout, WC / BC | no negative slack | +45.0 ps / +14.7 ps, with 8,164 hold buffers | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched (same tree) | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.385 mW, 6.326 before clustering) | `make power` |
 | Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.161 of the cells (idle 2.926 mW, 2.917 before clustering) | `make power` |
@@ -204,9 +204,6 @@ figure.
   because these families were not reworked, and their slack moves by up
   to 170 ps between runs of trees that differ elsewhere
   ([Implementation](doc/implementation.rst), Timing).
-- The layout was routed on the clustering RTL before its timing changes
-  and the cluster accumulator's gate (Measured results), and not again
-  on the final RTL, for lack of time.
 - With clustering off the full power run is 0.059 mW above the release
   before clustering, more than the added cells' leakage, mostly in the
   lookup and record fields that carry the cluster decision and in the
