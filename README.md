@@ -167,7 +167,7 @@ specification states are in the [interface specification](doc/interface.rst).
 | Setup slack of the layout, WC / BC | no negative slack | +143.3 ps / +377.2 ps | `make pnr` |
 | Hold slack of the layout, WC / BC | no negative slack | +45.0 ps / +14.7 ps, with 8,164 hold buffers | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
-| Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched (same tree) | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
+| Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.385 mW, 6.326 before clustering) | `make power` |
 | Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.161 of the cells (idle 2.926 mW, 2.917 before clustering) | `make power` |
 | Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.059 mW (0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.520 mW | `make power` |
