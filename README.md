@@ -171,16 +171,16 @@ specification states are in the [interface specification](doc/interface.rst).
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.385 mW, 6.326 before clustering) | `make power` |
 | Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.161 of the cells (idle 2.926 mW, 2.917 before clustering) | `make power` |
 | Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.059 mW (0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.520 mW | `make power` |
-| Line coverage of the RTL | at least 90% | 96.5% (2,687 of 2,785 lines) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.8% (3,218 of 3,324 branches) | `make coverage` |
+| Line coverage of the RTL | at least 90% | 96.5% (3,265 of 3,383 lines) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.8% (3,891 of 4,021 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 17 of 17 pass: 13 unbounded by induction (the cluster proof among them, k = 2), the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows: 60 killed, 6 proved equivalent, 1 waived (d10-01 proved in a later run of its own) | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 78 rows: 71 killed, 7 proved equivalent, none waived | `make mutants` |
 | Clustering, 64 channels, clustered Poisson 4 MHz a channel, LEAD, stream ready 90% | every word matched, every loss counted | 6,233 words sent against 10,927 for the same traffic with clustering off (43% fewer), 3,129 cluster words carrying 7,823 hits, none lost | `make test-tdc_cluster64` (cluster64, cluster64_off) |
 | Clustering, 8 channels, the cases of the specification | every word matched against the model | 27 of 27 runs in both simulators | `make test-tdc_cluster` |
 | Cluster finder against an independent model of the rules, 8, 2 and 1 channels | every output matched cycle by cycle | 28 of 28 runs in both simulators | `make test-cluster_finder`, `test-cluster_finder_two`, `test-cluster_finder_one` |
-| `make ci` on eight cores | half an hour | not measured on an idle machine; 83 minutes on a clean clone while other jobs loaded the machine (load average 10 to 35), 633 of 634 checks passing, the one failure the d10-01 proof at its time limit, since proved under the context's readout assumption | `.ci/run` |
-| `make ci` on two cores | well inside two hours | not measured on the final tree; its test and coverage steps alone took 102 minutes on two pinned cores of a loaded machine | `make test coverage JOBS=2` |
+| `make ci` on eight cores | half an hour | 26 minutes on a clean clone with an empty HOME (8 cores, the layout run sharing them for its first 8 minutes), 792 of 792 checks passing | `.ci/run` |
+| `make ci` on two cores | well inside two hours | not measured on this tree; 61.5 minutes for the 637 checks of the release before clustering | `JOBS=2 .ci/run` |
 
 ## Known issues
 
@@ -242,11 +242,10 @@ figure.
   gates' clock pins beyond its cells' 0.5 uW of leakage, because clocking
   the group's flag gate from the group clock would put one gate behind
   another.
-- `make ci` was not timed on an idle machine for this tree (Measured
-  results), and on two loaded cores its test and coverage steps alone took
-  102 minutes before this release, because every run keeps its seed, load,
-  length and checks in both simulators and the 520 runs carry most of the
-  cost.
+- `make ci` was not timed on two cores for this tree (Measured results).
+  Clustering adds 155 checks to the 637 of the release before it, which
+  took 61.5 minutes on two pinned cores, against the 75 minutes allowed,
+  so the margin there is unknown.
 - "Every accepted hit leaves exactly once" is proved at reduced sizes, and
   its span and stream properties only to 20 and 17 cycles with a queue model
   for the trigger unit in the events proofs, so frames or events held back
