@@ -69,21 +69,31 @@ module tw_trigger #(
   assign boundary_stamp = {count20[BUF_STAMP_W-1:CYCLE_W], {CYCLE_W{1'b0}}};
 
   // EDGE DETECT
+  // The synchronizer and the previous level run through reset, so the level
+  // on the pin at the end of reset counts as old. The edge is masked for the
+  // first TRIG_STAMP_LATENCY cycles after reset, whose stamps would lie
+  // before cycle 0 and whose compare still sees samples taken in reset.
   logic sync;
   logic sync_r;
+  logic [TRIG_STAMP_LATENCY-1:0] armed_r;
 
-  tw_sync u_sync (
+  tw_sync #(
+      .STAGES(TRIG_STAMP_LATENCY)
+  ) u_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
       .i_async(i_trigger),
       .o_sync (sync)
   );
 
   always_ff @(posedge i_clk) begin
+    sync_r <= sync;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sync_r <= 1'b0;
+      armed_r <= '0;
     end else begin
-      sync_r <= sync;
+      armed_r <= {armed_r[TRIG_STAMP_LATENCY-2:0], 1'b1};
     end
   end
 
@@ -115,7 +125,7 @@ module tw_trigger #(
   source_e source_at_trigger;
   logic pin_taken;
 
-  assign pin_edge = sync && !sync_r;
+  assign pin_edge = armed_r[TRIG_STAMP_LATENCY-1] && sync && !sync_r;
 
   // The frame test is taken a cycle ahead, like the cycle flags, because the
   // trigger it qualifies is the enable of the event number's increment. The
@@ -736,6 +746,13 @@ module tw_trigger #(
   a_prev_frame_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_prev_frame_r == (count_cycle < CYCLE_W'(TRIG_STAMP_LATENCY)));
+
+  a_edge_masked_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !pin_edge [* TRIG_STAMP_LATENCY]);
+
+  a_edge_armed_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* TRIG_STAMP_LATENCY + 1] |-> pin_edge == (sync && !sync_r));
 
   a_edge_seen_in_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
