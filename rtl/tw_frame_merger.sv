@@ -396,8 +396,19 @@ module tw_frame_merger #(
       send_header && header_seen_r && seq_is_event && last_was_event_r |->
       header_word[FRAME_W-1:0] != last_number_r);
 
+  // Markers of an item
+  // A group can read the item behind a readout switch before the close
+  // cursor gets there, so its markers may be taken while the cursor pops
+  // that switch. At most a switch to events and then one to frames stand in
+  // front of the item, and the cursor shows the item next.
   close_item_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |marker_take |-> close_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((|marker_take) || (|marker_seen_r)) |-> close_valid || o_close_item_pop);
+
+  close_item_after_switch_to_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((|marker_take) || (|marker_seen_r)) && o_close_item_pop && !close_valid && close_event
+      |=> close_valid);
 
   first_header_is_frame_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
