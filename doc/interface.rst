@@ -151,13 +151,15 @@ the line's span in taps).
 The block finds transitions by counting the ones in segments of 16 taps. A
 segment that is all ones or all zeros is clean. A partial segment holds a
 transition, and its code is the segment's first tap plus the number of its
-taps that hold the newer level (the level on the tap 0 side). Bubbles are
-absorbed this way: where taps within three taps of a transition are swapped
-so that each level keeps its count, the code is the clean k. A bubble across
-a segment boundary shows as two neighbouring partial segments between clean
-neighbours of different level, and is merged into one transition counted
-over both. Metastable taps next to a transition move the code by the number
-of taps that resolved to the other level.
+taps that hold the newer level (the level on the tap 0 side). A transition
+at a segment boundary leaves two clean segments of different level and is
+reported at the boundary tap. Bubbles are absorbed this way: where taps
+within three taps of a transition are swapped so that each level keeps its
+count, the code is the clean k. A bubble across a segment boundary shows as
+two neighbouring partial segments between clean neighbours of different
+level, and is merged into one transition counted over both. Metastable taps
+next to a transition move the code by the number of taps that resolved to
+the other level.
 
 A bubble is merged across a boundary only while each of the two segments
 holds at most three taps of the other segment's clean level. When segment 0
@@ -223,10 +225,13 @@ after an applied change of TDL_SPAN. A sample q - r is taken when the tap 0
 level is unchanged, exactly one transition q is visible with no error, and
 the previous snapshot had exactly one new edge r below q. S follows every
 sample with a weight of 1/16. P0 follows only samples with r of two taps or
-less: the first such sample sets it, and later ones are weighted 1/4. Until
-P0 has been measured no late correction is made, so a late edge seen before
-that keeps its code and is reported one cycle late. A channel keeps its
-measured S and P0 when it is disabled and enabled again.
+less: the first such sample sets it, and later ones are weighted 1/4. S and
+P0 are kept with four and two fraction bits. Both start at TDL_SPAN + 1/2,
+the first P0 sample sets P0 to that sample + 1/2, and a later sample moves X
+to X + (sample - floor(X)) / 16 for S and / 4 for P0. The rules use floor(S)
+and floor(P0). Until P0 has been measured no late correction is made, so a
+late edge seen before that keeps its code and is reported one cycle late. A
+channel keeps its measured S and P0 when it is disabled and enabled again.
 
 The first enabled snapshot after reset or after a disabled one has no
 history, so every transition it shows is new (a third one is an encoder
@@ -263,7 +268,9 @@ edge's cycle exceeds TOT_MAX, with TOT_MAX taken from that snapshot's
 configuration. It then leaves at once as a TOT hit with TOT_OVF set and the
 width field all ones (2^21 - 1), and the falling edge that later ends it is
 dropped without an error. A falling edge that comes more than TOT_MAX cycles
-after its rising edge gives the same overflow hit. A rising edge while a
+after its rising edge gives the same overflow hit. A late falling edge
+counts at its corrected cycle, so a pulse that it ends within TOT_MAX
+cycles of the rising edge leaves as a normal TOT hit. A rising edge while a
 pulse is open closes that pulse as an overflow hit and opens a new one. A
 falling edge with no open rising edge is dropped and counted as an encoder
 error. When a channel is disabled, or leaves TOT mode, an open pulse leaves
@@ -397,8 +404,11 @@ Within a frame the order of the hit words is not specified. The hits of one
 channel and edge type never leave in an order other than their time order,
 except a late-corrected edge, which may follow a later edge of its channel.
 
-A frame is closed when every group has passed its end or 1,024 cycles after
-its end, whichever is first. A group has passed the end of frame m when
+A frame is closed when every group has passed its end and the merger has
+taken the group's hits of the frame, or 1,024 cycles after its end,
+whichever is first. The merger takes a hit only when the output can accept
+a word, so hits that a stalled stream keeps in the group buffers past the
+deadline are counted lost. A group has passed the end of frame m when
 every hit with a cycle before 4096 (m + 1) has reached its buffer. In LEAD
 and LEAD_TRAIL modes that is a fixed few cycles (FE_LATENCY, 12, plus the
 lookup) after the frame end; in TOT mode an open pulse holds it back until
@@ -460,24 +470,31 @@ for the cycles in triggered mode. The events and frames around a change
 share the order rules above, so a frame after a run of events waits for
 the last event's close.
 
-An event closes when every group has passed its window end (as for frames),
-or at its deadline, whichever is first. The deadline is TRIG_WIN + 1,024
-cycles after the latest of the trigger's arrival, its window's end and the
-previous event's close, so each of a burst of queued events gets its full
-time. We count the arrival at cycle t + 7 and let the window end and the
-previous close add up to eight cycles, so an event is closed at the latest
-TRIG_WIN + 1,032 cycles after the latest of t, its window end and the close
-of the event or frame before it. Hits that reach the output after the close
-are counted lost. An event whose window ends after t is released to the
-readout only once its window has ended, so its header also waits for that.
+An event closes when every group has passed its window end (as for frames)
+and the merger has taken the group's hits of the event, or at its deadline,
+whichever is first. Hits that a stalled stream keeps in the group buffers
+past the deadline are counted lost, as for frames. The deadline is
+TRIG_WIN + 1,024 cycles after the latest of the trigger's arrival, its
+window's end and the previous event's close, so each of a burst of queued
+events gets its full time. We count the arrival at cycle t + 7 and let the window end and
+the previous close add up to eight cycles, so an event is closed at the
+latest TRIG_WIN + 1,032 cycles after the latest of t, its window end and the
+close of the event or frame before it. Hits that reach the output after the
+close are counted lost. An event whose window ends after t is released to
+the readout only once its window has ended, so its header also waits for
+that.
 
 A trigger waits in a 16-deep FIFO from its detection until its trailer has
 left the merger and every group has read its window. A trigger in
 triggered mode that finds 16 triggers waiting is dropped, counted in
 TRIG_LOST and raises IRQ_STATUS.TRIG_LOST. Its event number is used up. A
 switch of readout mode also takes a place in the same queue, which has 32,
-and counts against the 16. The count is taken two cycles before the push,
-so a place freed in those cycles is only seen by a later trigger.
+and counts against the 16. A switch frees its place when the trailer of
+the frame or event before it has left the merger. While the stream is
+stalled, the stages after the merger (the six stages of the time-walk unit
+and the formatter's output and skid registers) hold up to eight words. The
+count is taken two cycles before the push, so a place freed in those cycles
+is only seen by a later trigger.
 In the corner where 32 places are taken (the stream stalled for many frames
 while the mode keeps changing), the APPLY that changes the mode waits with
 all its values for the next boundary with a free place, as section Registers
@@ -514,7 +531,8 @@ not depend on how long the events then wait for the stream.
 
 Triggered operation is lossless while a group's hit rate times
 (TRIG_LAT + TRIG_WIN + the output time of the events queued ahead) stays
-below about 420 hits. The output time of the events queued ahead is the
+below about 420 hits, while the stream takes each event before its
+deadline. The output time of the events queued ahead is the
 time the stream takes to send the events of earlier triggers that are still
 waiting when a window starts. At TRIG_LAT 5750 and TRIG_WIN 575:
 
@@ -549,12 +567,13 @@ one trailer, when:
 - it finds its group's buffer full and the full-buffer rule of triggered
   events drops it, which in triggerless mode happens only when the stream
   has been stalled for thousands of cycles;
-- its frame or event was closed before it reached the merger.
+- its frame or event was closed before the merger took it.
 
 Every hit found by the front end is sent exactly once in its frame, or once
 in every matching event, or is counted lost. With clustering, a member of a
-cluster word is sent in that word (section Clustering). A lost hit is counted in the
-first trailer formed after the loss reaches the output stage, normally a
+cluster word is sent in that word (section Clustering). A hit that misses
+several events is counted once for each of them. A lost hit is counted in
+the first trailer formed after the loss reaches the output stage, normally a
 few cycles after the loss. In triggered mode, a hit that no window matches
 is discarded and not counted.
 
@@ -873,12 +892,12 @@ Host access
 
 The state that decides busy is the one of the access's setup cycle (the
 cycle before its first access cycle). An access whose setup cycle lies in
-reset is decided as in the clearing pass that follows. WALK_ADDR steps on at the end of the
-access: the segment field counts up, and from segment 31 it goes to
-segment 0 of the next channel, and from channel NUM_CHANNELS - 1 to
+reset is decided as in the clearing pass that follows. WALK_ADDR steps on at
+the end of the access: the segment field counts up, and from segment 31 it
+goes to segment 0 of the next channel, and from channel NUM_CHANNELS - 1 to
 channel 0. The bank bit does not change. A WALK_DATA read that succeeds has
-two wait states: ``o_pready`` is high in its third access cycle. Every
-other WALK_DATA access completes as other registers do.
+two wait states: ``o_pready`` is high in its third access cycle. Every other
+WALK_DATA access completes as other registers do.
 
 Clearing pass
 ~~~~~~~~~~~~~
@@ -1151,7 +1170,8 @@ a code is sampled whether the channel's table is valid or not. The lookup
 reads one code a cycle, and only one channel is sampled at a time, so at
 most one code is counted per cycle. We sample:
 
-- rising and falling edges alike, in LEAD and LEAD_TRAIL modes;
+- the code of every hit: rising edges in LEAD mode, rising and falling
+  edges in LEAD_TRAIL mode;
 - both codes of a TOT hit (a TOT_OVF hit has no trailing code);
 - edges moved back by the late correction, with their corrected code. Their
   true position is near tap 0, and leaving them out would thin the first
@@ -1160,7 +1180,8 @@ most one code is counted per cycle. We sample:
 We do not sample hits flagged ENC_ERR, whose code may be wrong, nor hits
 captured while CAL_CTRL.mode was BYPASS, which can still be queued when
 calibration is switched back on. In half resolution only even codes occur,
-so the odd bins stay empty and the formula needs no change.
+so the odd bins stay empty and the formula needs no change. The two codes
+of a TOT hit are read, and counted, leading code first.
 
 Every record carries the MODE.res of its snapshot (for a TOT hit, that of
 its leading edge), and a code is counted only when this resolution equals
@@ -1299,13 +1320,13 @@ clocks its encoder and edge assembler. A group's gate clocks the group's
 channel FIFOs, the arbiter's grant and output register, the lookup, and the
 input stage, write pointer and RAM write port of the group buffer. Each
 channel FIFO has one more gate of its own behind the group's gate, open in
-the cycles with a write or a pop. The encoder's configuration stages have
-a gate behind the channel's gate, open while a configuration change passes
-through them. The coarse timer, the registers, span completion, the buffer scans with the RAM read
-port, the merger, the formatter and the table store with its RAMs keep the
-free clock, so a group whose gate is closed still passes every frame end on
-time. Some register banks on the free clock have a gate of their own, open
-only in the cycles in which they can change:
+the cycles with a write or a pop. The encoder's configuration stages have a
+gate behind the channel's gate, open while a configuration change passes
+through them. The coarse timer, the registers, span completion, the buffer
+scans with the RAM read port, the merger, the formatter and the table store
+with its RAMs keep the free clock, so a group whose gate is closed still
+passes every frame end on time. Some register banks on the free clock have a
+gate of their own, open only in the cycles in which they can change:
 
 * the group buffer's time index, in the two cycles of each index slot that
   load it;
@@ -1371,10 +1392,11 @@ before, so a PWR_CTRL change acts from the cycle after its boundary.
 The gate thus stays open for max(idle_cycles, D) + 1 cycles after the last
 announced snapshot is captured. While a TOT pulse is open the gate stays
 open, and it closes at the earliest two cycles after the pulse's record has
-left the assembler. A closed gate stays closed until the next wake-up, also when
-PWR_CTRL changes meanwhile. Only clearing idle_gate opens the gates of the
-enabled channels, from the cycle after the boundary where it becomes active.
-After reset every channel is disabled and its gate is closed from cycle 12.
+left the assembler. A closed gate stays closed until the next wake-up, also
+when PWR_CTRL changes meanwhile. Only clearing idle_gate opens the gates of
+the enabled channels, from the cycle after the boundary where it becomes
+active. After reset every channel is disabled and its gate is closed from
+cycle 12.
 
 Bit c of GATED_LO or GATED_HI is set in a read whose first access cycle is r
 exactly when channel c's gate was closed in cycle r - 1. A wake-up in cycle
@@ -1401,8 +1423,11 @@ Registers
 The APB4 slave has a 12-bit byte address and 32-bit data. Writes complete
 without a wait state (``o_pready`` high in the first access cycle). Reads
 have one wait state: ``o_pready`` is low in the first access cycle and high
-in the second. A WALK_DATA read that succeeds has two. ``i_pprot`` is ignored. Byte strobes apply to read-write
-fields. Unused bits read as 0 and ignore writes.
+in the second. A WALK_DATA read that succeeds has two. ``i_pprot`` is
+ignored. Byte strobes apply to read-write fields, APPLY and IRQ_STATUS, and
+a clamp applies to the value that the strobed bytes give. Unused bits read
+as 0 and ignore writes. A read returns the register values of its first
+access cycle.
 
 The block takes a transfer's address, direction, write data and strobes in
 its setup cycle, as APB4 holds them from setup to the end of the access,
@@ -1770,7 +1795,8 @@ Limits
      - 16
    * - triggered, lossless
      - group hit rate x (TRIG_LAT + TRIG_WIN + output time of the events
-       queued ahead) below about 420 hits
+       queued ahead) below about 420 hits, while the stream takes each
+       event before its deadline
    * - triggers waiting for their event
      - 16
    * - coincidence pairs, window

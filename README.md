@@ -306,7 +306,7 @@ figure.
 - The reference model does not count readout queue places itself, so the
   APPLY runs tell it which boundaries find the queue full, and the rule
   that places are counted in a frame's last cycle is not tested.
-- More than two new edges in one snapshot right after a snapshot with a new
+- Four new edges in one snapshot right after a snapshot with a new
   edge are reported as two edges without ENC_ERR, because the image of the
   earlier edge hides behind the encoder's third-transition flag, a limit
   that the specification states.
