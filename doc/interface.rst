@@ -119,7 +119,13 @@ While ``i_rst_n`` is low the block accepts nothing: ``o_pready`` and
 returns every register, counter, pointer and valid bit to its reset value.
 RAM contents are not reset and are never read before they are written. The
 first APB access after reset is served normally, also in the first cycle
-after reset.
+after reset. An access whose setup cycle lies in reset, or whose access
+phase a reset cuts, is served as an access set up in the first cycle after
+reset. A write then takes effect and a read returns its register, and
+PSLVERR comes only where such an access would get it. The level of
+``i_trigger`` at the last rising edge of reset counts as old, so a pulse
+that is already high then makes no trigger, and the next rising edge of the
+pin does.
 
 The coarse count is 52 bits wide, a 40-bit frame number above a 12-bit cycle
 within the frame. It is 0 in every cycle that ends with ``i_rst_n`` sampled
@@ -427,7 +433,10 @@ Triggered events
 A rising edge of ``i_trigger`` is synchronized and stamped with its cycle
 t, the cycle that ends with the first rising edge of ``i_clk`` at which the
 pin is high. An edge that arrives within the setup time of that clock edge
-may be stamped t + 1. The pin must stay high for at least two cycles and
+may be stamped t + 1. That setup time is counted at the pin. It is the
+route from the pin to the synchronizer's first flop and the flop's own
+setup, and the route is held below a quarter period (435 ps, clock
+latency left out) at every corner. The pin must stay high for at least two cycles and
 low for at least two cycles between triggers. Every trigger taken takes the
 next 40-bit event number (the count of triggers taken since reset, from 0, in
 either readout mode), so TRIG_COUNT holds the low 32 bits of the next
@@ -892,7 +901,8 @@ Host access
 
 The state that decides busy is the one of the access's setup cycle (the
 cycle before its first access cycle). An access whose setup cycle lies in
-reset is decided as in the clearing pass that follows. WALK_ADDR steps on at
+reset is decided in the first cycle after reset, which lies in the clearing
+pass (section Clock, reset and time base). WALK_ADDR steps on at
 the end of the access: the segment field counts up, and from segment 31 it
 goes to segment 0 of the next channel, and from channel NUM_CHANNELS - 1 to
 channel 0. The bank bit does not change. A WALK_DATA read that succeeds has
