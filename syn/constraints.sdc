@@ -30,12 +30,19 @@ set_input_delay -clock i_clk -min 40 [get_ports i_rst_n]
 set_input_delay -clock i_clk -max 700 [get_ports i_test_mode]
 set_input_delay -clock i_clk -min 40 [get_ports i_test_mode]
 
-set_input_delay -clock i_clk -max 700 [get_ports i_trigger]
-set_input_delay -clock i_clk -min 40 [get_ports i_trigger]
+# TRIGGER
+# The trigger pulse is asynchronous, so its delays are 0 and the bound below
+# times the route from the pin alone. The pin's only load is the first flop
+# of its synchronizer.
+set_input_delay -clock i_clk -max 0 [get_ports i_trigger]
+set_input_delay -clock i_clk -min 0 [get_ports i_trigger]
 
-# The trigger pulse is asynchronous and its first flop is the synchronizer,
-# so no setup or hold at that flop can be met by construction.
-set_false_path -from [get_ports i_trigger]
+# The stamp rule holds only while the pin reaches the synchronizer within a
+# quarter period, so that route is bounded in place of a setup check.
+set_max_delay 435 -ignore_clock_latency -from [get_ports i_trigger]
+
+# A hold check against i_clk means nothing for an asynchronous pin.
+set_false_path -hold -from [get_ports i_trigger]
 
 # OUTPUTS
 # A minimum output delay of 0 ps leaves the receiver's hold to its own input

@@ -60,12 +60,21 @@ set_output_delay -clock io_clk -min 0 [get_ports o_coinc]
 set_input_delay -clock io_clk -max 700 [get_ports i_test_mode]
 set_input_delay -clock io_clk -min 40 [get_ports i_test_mode]
 
-# The trigger pulse is asynchronous and lands on the first flop of its
-# synchronizer, where no setup or hold can be met by construction, so its
-# path is false. The delays stay so that the port is still constrained.
-set_input_delay -clock io_clk -max 700 [get_ports i_trigger]
-set_input_delay -clock io_clk -min 40 [get_ports i_trigger]
-set_false_path -from [get_ports i_trigger]
+# The trigger pulse is asynchronous. Its delays are taken from i_clk, which
+# has no source latency, and are 0, so the bound below times the route from
+# the pin alone. With io_clk the 300 ps source latency would be counted at
+# the launch by OpenSTA, though not by every tool. The pin's only load is the
+# first flop of its synchronizer.
+set_input_delay -clock i_clk -max 0 [get_ports i_trigger]
+set_input_delay -clock i_clk -min 0 [get_ports i_trigger]
+
+# The stamp rule holds only while the pin reaches the synchronizer within a
+# quarter period, so that route is bounded in place of a setup check, with
+# the tree's latency to the flop left out.
+set_max_delay 435 -ignore_clock_latency -from [get_ports i_trigger]
+
+# A hold check against i_clk means nothing for an asynchronous pin.
+set_false_path -hold -from [get_ports i_trigger]
 
 # RESET
 # The synchronous reset comes from a synchronizer outside the block.
