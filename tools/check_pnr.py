@@ -20,8 +20,11 @@ def read_lines(path):
 
 
 # SUMMARY OF THE FINAL HOOK
+# A bounded input's line gives port, corner, slack and endpoint, or none in
+# place of the last two where no path from the port is timed.
 def read_summary(path):
     slack = {}
+    bounded = {}
     wiring = None
     hold_buffers = None
     for number, line in enumerate(read_lines(path), 1):
@@ -31,13 +34,21 @@ def read_summary(path):
                 slack[(words[0], words[1])] = float(words[2])
             except ValueError:
                 fail(f"{path}:{number}: unparsed line: {line}")
+        elif len(words) in (4, 5) and words[0] == "bounded_slack" and words[2] in CORNERS:
+            if len(words) == 4 and words[3] == "none":
+                bounded[(words[1], words[2])] = None
+                continue
+            try:
+                bounded[(words[1], words[2])] = (float(words[3]), words[4])
+            except (ValueError, IndexError):
+                fail(f"{path}:{number}: unparsed line: {line}")
         elif len(words) == 2 and words[0] == "wiring_faults" and words[1].isdigit():
             wiring = int(words[1])
         elif len(words) == 2 and words[0] == "hold_buffers" and words[1].isdigit():
             hold_buffers = int(words[1])
         else:
             fail(f"{path}:{number}: unparsed line: {line}")
-    return slack, wiring, hold_buffers
+    return slack, bounded, wiring, hold_buffers
 
 
 # RULE VIOLATIONS
@@ -124,12 +135,13 @@ def failing_paths(path):
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: check_pnr.py REPORTS_DIR LOGS_DIR")
+    if len(sys.argv) < 3:
+        sys.exit("usage: check_pnr.py REPORTS_DIR LOGS_DIR [BOUNDED_INPUT ...]")
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
+    bounded_inputs = sys.argv[3:]
 
-    slack, wiring, hold_buffers = read_summary(reports / "6_signoff.rpt")
+    slack, bounded, wiring, hold_buffers = read_summary(reports / "6_signoff.rpt")
     router_drc = count_violations(reports / "5_route_drc.rpt")
     final_drc = count_violations(reports / "6_drc.rpt")
     macros = read_macros(reports / "6_macros.rpt")
@@ -185,6 +197,23 @@ def main():
             print(f"{kind} {corner} {value:.2f} ps")
             if value < 0:
                 fail(f"{kind} at {corner} is {value:.2f} ps")
+
+    # Every bounded input needs a timed path at both corners.
+    for port in bounded_inputs:
+        for corner in CORNERS:
+            if (port, corner) not in bounded:
+                fail(f"no bounded slack of {port} for corner {corner}")
+                continue
+            if bounded[(port, corner)] is None:
+                fail(f"no timed path from {port} at {corner}")
+                continue
+            value, endpoint = bounded[(port, corner)]
+            print(f"bounded_slack {port} {corner} {value:.2f} ps to {endpoint}")
+            if value < 0:
+                fail(f"bounded slack of {port} at {corner} is {value:.2f} ps")
+    for port, corner in sorted(set(bounded) - {(p, c) for p in bounded_inputs for c in CORNERS}):
+        fail(f"bounded slack of {port} at {corner} is not expected")
+
     if wiring is None:
         fail("no wiring fault count")
     else:

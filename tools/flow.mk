@@ -65,8 +65,12 @@ $(FLOW_DIR)/synth.f: $(RTL_LIST) syn/builds.mk
 	@mkdir -p $(@D)
 	sed 's|^rtl/tw_clock_gate\.sv$$|$(SYN_CLOCK_GATE)|' $< >$@
 
+# Inputs whose route to their first flop has a maximum delay in the SDC
+BOUNDED_INPUTS := i_trigger
+
 SYNTH_WORDS = $(addprefix lib=,$(SLOW_LIBS) $(MACRO_LIBS)) \
-	$(addprefix dont_use=,$(DONT_USE)) $(addprefix clock_gate=,$(CLOCK_GATE_CELL)) threads=$(NPROC)
+	$(addprefix dont_use=,$(DONT_USE)) $(addprefix clock_gate=,$(CLOCK_GATE_CELL)) threads=$(NPROC) \
+	$(addprefix bounded=,$(BOUNDED_INPUTS))
 
 synth-%: $(FLOW_DIR)/synth.f
 	@rm -rf $(FLOW_DIR)/synth-$*

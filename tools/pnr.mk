@@ -15,7 +15,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
 	OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(PNR_CORES) \
-	POST_FINAL_REPORT_TCL=$(abspath tools/pnr_report.tcl)
+	POST_FINAL_REPORT_TCL=$(abspath tools/pnr_report.tcl) \
+	BOUNDED_INPUTS="$(BOUNDED_INPUTS)"
 
 .PHONY: pnr pnr-route pnr-check eqcheck
 
@@ -33,7 +34,8 @@ pnr-route:
 	@$(CHECK) pnr.route $(FLOW_LOGS) $(PNR_FLOW) finish
 
 pnr-check:
-	@$(CHECK) pnr.check $(FLOW_LOGS) python3 tools/check_pnr.py $(PNR_REPORTS) $(PNR_LOGS); \
+	@$(CHECK) pnr.check $(FLOW_LOGS) python3 tools/check_pnr.py $(PNR_REPORTS) $(PNR_LOGS) \
+		$(BOUNDED_INPUTS); \
 		status=$$?; grep -v "^  |" $(FLOW_LOGS)/pnr.check.log; exit $$status
 
 # EQUIVALENCE

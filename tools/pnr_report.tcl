@@ -8,6 +8,28 @@ foreach corner $::env(CORNERS) {
   puts $summary [format "hold_slack %s %.2f" $corner [worst_slack -min -corner $corner]]
 }
 
+# BOUNDED INPUTS
+# Each port of BOUNDED_INPUTS has a maximum delay to its first flop. Its
+# slack and endpoint at each corner, or none where no path is timed.
+set bounded_inputs {}
+if {[info exists ::env(BOUNDED_INPUTS)]} {
+  set bounded_inputs $::env(BOUNDED_INPUTS)
+}
+foreach port $bounded_inputs {
+  foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -from [get_ports $port] -path_delay max -corner $corner]
+    if {[llength $paths] == 0} {
+      puts $summary "bounded_slack $port $corner none"
+      continue
+    }
+    set path [lindex $paths 0]
+    puts $summary [format "bounded_slack %s %s %.2f %s" $port $corner [get_property $path slack] \
+      [get_full_name [get_property $path endpoint]]]
+    report_checks -from [get_ports $port] -path_delay max -corner $corner -format full_clock_expanded \
+      > $::env(REPORTS_DIR)/6_bounded_${port}_$corner.rpt
+  }
+}
+
 # HOLD BUFFERS
 # Repair names every hold buffer it inserts hold followed by a number. Those
 # that later steps kept are counted.

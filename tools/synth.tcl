@@ -8,6 +8,7 @@ set dont_use {}
 set threads 1
 set clock_gate {}
 set keep_all 0
+set bounded_ports {}
 foreach word [lrange $argv 4 end] {
   regexp {^([a-z_]+)=(.*)$} $word -> key value
   switch -- $key {
@@ -17,6 +18,7 @@ foreach word [lrange $argv 4 end] {
     threads { set threads $value }
     clock_gate { set clock_gate $value }
     keep { set keep_all [expr {$value eq "all"}] }
+    bounded { lappend bounded_ports $value }
     default { error "unknown word $word" }
   }
 }
@@ -83,6 +85,15 @@ report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_cell_usage > $out_dir/area.rpt
 report_design_area >> $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
+
+# BOUNDED INPUTS
+# Ports whose route carries a maximum delay of the SDC, one endpoint a line.
+foreach port $bounded_ports {
+  set report [open $out_dir/results.rpt a]
+  puts $report "\nbounded input $port"
+  close $report
+  report_checks -from [get_ports $port] -format end >> $out_dir/results.rpt
+}
 
 # GATED REGISTERS
 # The register record names the clock gate in front of each kept bit. Bits
