@@ -185,6 +185,31 @@ it and taken off after it, because the extracted clock tree reached an
 output register 47 ps earlier than the estimate while the port delays'
 clock is ideal. Signoff reads the unchanged SDC.
 
+Constraints
+~~~~~~~~~~~
+
+Both SDCs give every port a minimum and a maximum delay, and every
+exception states its reason beside it. There are two:
+
+- The reset's paths are left out of the layout SDC until placement has
+  buffered the reset, and timed from clock tree synthesis on.
+- The trigger pin is asynchronous, so no setup or hold check against
+  ``i_clk`` means anything at the first flop of its synchronizer
+  (``u_trigger.u_sync``, register ``chain_r`` bit 0, the pin's only load).
+  Its hold check is left out. In place of the setup check, the route from
+  the pin to that flop is bounded to 435 ps, a quarter period, with the
+  clock latency left out (``set_max_delay -ignore_clock_latency``). The
+  flop's setup time counts against the bound.
+
+The stamp rule of the interface specification (section Triggered events)
+takes the pin's own edge, so it holds only while this route is short. The
+trigger's input delays are 0 ps against ``i_clk``, which has no source
+latency. Against ``io_clk``, OpenSTA counts that clock's 300 ps of source
+latency at the launch even with the latency left out, and the bound would
+no longer measure the route. The path's slack is part of the synthesis
+results and of the layout report at both corners, and the layout check
+fails when it is missing or negative.
+
 Results
 ~~~~~~~
 
