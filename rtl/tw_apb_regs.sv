@@ -259,6 +259,9 @@ module tw_apb_regs #(
   logic pready_r;
   logic pslverr_r;
   logic pready_nxt;
+  logic after_reset_r;
+  logic setup_cycle;
+  logic access_cycle;
   logic write_fire;
   logic read_stage;
   logic walk_read_issue;
@@ -296,30 +299,34 @@ module tw_apb_regs #(
         && (word_address < ADDR_STAT_LOST + ADDR_W'(4 * LOST_SLOTS));
     access_refused = (i_paddr[WORD_LSB-1:0] != '0)
         || (lost_address && 32'(lost_index) >= NUM_CHANNELS)
-        || (i_pwrite && read_only(word_address)) || (i_penable ? walk_error_r : walk_error);
+        || (i_pwrite && read_only(word_address)) || (access_cycle ? walk_error_r : walk_error);
   end
 
   assign access_error = (access_sel == SEL_NONE) || access_refused;
 
-  // A setup cycle in reset is decided as the clearing pass that follows it
-  // would decide it, because the bank state is not valid in reset and the
-  // access phase can come after reset ends.
-  logic walk_error_in_reset;
+  // First cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) after_reset_r <= 1'b1;
+    else after_reset_r <= 1'b0;
+  end
 
-  assign walk_error_in_reset = (word_address == ADDR_WALK_DATA)
-      || (i_pwrite && (word_address == ADDR_WALK_CTRL0 || word_address == ADDR_WALK_CTRL1));
+  // An access phase in the first cycle after reset had its setup in reset,
+  // or lost its access cycle to reset, so that cycle is taken as its setup
+  // and the access is served in full from the next one. A time-walk access
+  // is then decided by the clearing pass, which has started.
+  assign setup_cycle  = i_psel && (!i_penable || after_reset_r);
+  assign access_cycle = i_psel && i_penable && !after_reset_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) walk_error_r <= walk_error_in_reset;
-    else if (i_psel && !i_penable) walk_error_r <= walk_error;
+    if (!i_rst_n) walk_error_r <= 1'b0;
+    else if (setup_cycle) walk_error_r <= walk_error;
   end
 
   // An access cycle follows every setup cycle, so the first access cycle of
   // a read or write is the cycle after its setup. A read's wait states are
   // that cycle and, for WALK_DATA, the cycle of the RAM read after it.
   assign walk_read_issue = setup_read_r && (sel_r == SEL_WALK_DATA);
-  assign pready_nxt = i_psel && ((!i_penable && i_pwrite) || (i_penable && !pready_r
-      && !walk_read_issue));
+  assign pready_nxt = (setup_cycle && i_pwrite) || (access_cycle && !pready_r && !walk_read_issue);
   assign read_stage = setup_read_r || walk_read_wait_r;
   assign write_fire = setup_write_r && !pslverr_r;
 
@@ -334,8 +341,8 @@ module tw_apb_regs #(
       pready_r  <= pready_nxt;
       pslverr_r <= pready_nxt && access_error;
       walk_read_wait_r <= walk_read_issue;
-      setup_read_r <= i_psel && !i_penable && !i_pwrite;
-      setup_write_r <= i_psel && !i_penable && i_pwrite;
+      setup_read_r <= setup_cycle && !i_pwrite;
+      setup_write_r <= setup_cycle && i_pwrite;
     end
   end
 
@@ -344,7 +351,7 @@ module tw_apb_regs #(
     if (!i_rst_n) begin
       wdata_r <= '0;
       wstrb_r <= '0;
-    end else if (i_psel && !i_penable && i_pwrite) begin
+    end else if (setup_cycle && i_pwrite) begin
       wdata_r <= i_pwdata;
       wstrb_r <= i_pstrb;
     end
@@ -1254,6 +1261,10 @@ module tw_apb_regs #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && i_penable && i_pwrite && o_pready && !o_pslverr |-> write_fire);
 
+  a_write_takes_effect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && i_pwrite && o_pready && !o_pslverr |-> write_sel == access_sel);
+
   a_write_data_of_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_fire |-> wdata_r == i_pwdata && wstrb_r == i_pstrb);
@@ -1272,17 +1283,16 @@ module tw_apb_regs #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
 
   a_write_no_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && !i_penable && i_pwrite |=> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_cycle && i_pwrite |=> o_pready);
 
   a_read_one_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && !i_penable && !i_pwrite && !(access_sel == SEL_WALK_DATA && !access_error)
+    setup_cycle && !i_pwrite && !(access_sel == SEL_WALK_DATA && !access_error)
     |=> !o_pready ##1 o_pready);
 
   a_walk_read_two_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && !i_penable && !i_pwrite && access_sel == SEL_WALK_DATA && !access_error
+    setup_cycle && !i_pwrite && access_sel == SEL_WALK_DATA && !access_error
     |=> !o_pready ##1 !o_pready ##1 o_pready && !o_pslverr);
 
   for (genvar bank = 0; bank < WALK_BANKS; bank++) begin : g_walk_assertions
