@@ -437,7 +437,14 @@ module tdc_regs_tests #(
           fail($sformatf("o_axis_tvalid is %b while reset is held", env.axis.tvalid));
         access_cycles = 0;
       end else if (env.apb.psel === 1'b1 && env.apb.penable === 1'b1) begin
-        if (env.apb.pready === 1'b1) begin
+        if (!rst_sampled) begin
+          // An access held across the end of reset is served as one set up
+          // in the first cycle after reset, so its wait states count from the next
+          checks++;
+          if (env.apb.pready !== 1'b0)
+            fail($sformatf("o_pready is %b in the first cycle after reset", env.apb.pready));
+          access_cycles = 0;
+        end else if (env.apb.pready === 1'b1) begin
           accesses_timed++;
           if (env.apb.pwrite && access_cycles != 0) begin
             fail($sformatf("write to 0x%03h took %0d wait states", env.apb.paddr, access_cycles));
@@ -523,6 +530,14 @@ module tdc_regs_tests #(
     end
   endtask
 
+  // Value a read returns with no traffic, for the registers the reset tests read
+  function automatic logic [31:0] expected_read(logic [11:0] addr);
+    if (addr == ADDR_ID) return 32'h5457_4443;
+    if (addr == ADDR_PARAMS) return PARAMS_VALUE;
+    if (!mirror.exists(addr)) $fatal(1, "no expected value for 0x%03h", addr);
+    return mirror[addr];
+  endfunction
+
   task automatic check_mirror(logic [11:0] addr);
     check_reg(addr, mirror[addr], compare_mask(addr));
   endtask
@@ -586,6 +601,51 @@ module tdc_regs_tests #(
     start_reset();
     repeat (cycles) @(negedge env.clk);
     end_reset();
+  endtask
+
+  // One transfer across the end of a reset. With cut_cycles 0 reset is
+  // already held and the setup cycle is its last cycle. Otherwise the setup
+  // cycle is an ordinary one and reset is held for cut_cycles from the
+  // access cycle on. The master holds the transfer until o_pready either way.
+  task automatic transfer_across_reset(bit is_write, logic [11:0] addr, logic [31:0] data,
+                                       int cut_cycles, output logic [31:0] rdata,
+                                       output logic slverr);
+    rdata = 32'h0;
+    fork
+      begin
+        repeat (2) @(negedge env.clk);
+        if (cut_cycles > 0) begin
+          start_reset();
+          repeat (cut_cycles) @(negedge env.clk);
+        end
+        end_reset();
+      end
+      if (is_write) env.bfm.write(addr, data, slverr);
+      else env.bfm.read(addr, rdata, slverr);
+    join
+    last_done = env.count;
+  endtask
+
+  // Checks one such transfer as if set up in the first cycle after reset:
+  // a write completes at the edge that starts count 2, a read one cycle later
+  task automatic check_across_reset(bit is_write, logic [11:0] addr, logic [31:0] data,
+                                    int cut_cycles, bit expect_error);
+    logic [31:0] rdata;
+    logic slverr;
+    string what = $sformatf(
+        "%s of 0x%03h %s",
+        is_write ? "write" : "read",
+        addr,
+        cut_cycles > 0 ? $sformatf("cut by %0d reset cycles", cut_cycles) :
+            "set up in the last reset cycle"
+    );
+    transfer_across_reset(is_write, addr, data, cut_cycles, rdata, slverr);
+    check_equal({what, ": completion count"}, last_done, is_write ? 2 : 3);
+    check_equal({what, ": pslverr"}, slverr, expect_error);
+    if (is_write && !expect_error) note_write(addr, data, 4'hF, last_done);
+    if (!is_write && !expect_error) begin
+      check_equal({what, ": data"}, rdata & compare_mask(addr), expected_read(addr) & compare_mask(addr));
+    end
   endtask
 
   // Waits until frame is closed and sent
@@ -1255,6 +1315,89 @@ module tdc_regs_tests #(
     check_equal("frames after the third reset", score_hits(0), 0);
   endtask
 
+  // Accesses set up in the last cycle of a reset and held into the first
+  // cycle after it. Each round moves a few registers away from their reset
+  // values first, so a read must return the value after the reset.
+  task automatic test_reset_edge_write();
+    logic [11:0] write_addrs[3] = '{ADDR_TRIG_LAT, ADDR_PWR_CTRL, ADDR_IRQ_ENABLE};
+    logic [31:0] write_values[3] = '{32'd1234, 32'h0012_3401, 32'h0000_0004};
+
+    for (int round = 0; round < 7; round++) begin
+      reg_write(ADDR_TOT_MAX, 32'd99);
+      reg_write(ADDR_TRIG_LAT, 32'd777);
+      reg_write(ADDR_IRQ_ENABLE, 32'h0000_000A);
+      @(negedge env.clk);
+      start_reset();
+      repeat ($urandom_range(5, 1)) @(negedge env.clk);
+      case (round)
+        0, 1, 2: check_across_reset(1'b1, write_addrs[round], write_values[round], 0, 1'b0);
+        3: check_across_reset(1'b0, ADDR_TOT_MAX, 32'h0, 0, 1'b0);
+        4: check_across_reset(1'b0, ADDR_ID, 32'h0, 0, 1'b0);
+        5: check_across_reset(1'b1, 12'h028, 32'hFFFF_FFFF, 0, 1'b1);
+        6: check_across_reset(1'b0, 12'h028, 32'h0, 0, 1'b1);
+      endcase
+      check_all_rw();
+    end
+
+    // Refused writes change nothing
+    for (int round = 0; round < 2; round++) begin
+      @(negedge env.clk);
+      start_reset();
+      repeat ($urandom_range(5, 1)) @(negedge env.clk);
+      if (round == 0) check_across_reset(1'b1, ADDR_ID, 32'h0, 0, 1'b1);
+      else check_across_reset(1'b1, ADDR_TRIG_LAT + 12'd1, 32'h0000_0FFF, 0, 1'b1);
+      check_reg(ADDR_ID, 32'h5457_4443);
+      check_all_rw();
+    end
+
+    // The enable written across the reset raises o_irq for an encoder error
+    @(negedge env.clk);
+    start_reset();
+    repeat ($urandom_range(5, 1)) @(negedge env.clk);
+    check_across_reset(1'b1, ADDR_IRQ_ENABLE, 32'h0000_0004, 0, 1'b0);
+    check_mirror(ADDR_IRQ_ENABLE);
+    reg_write(ADDR_CH_EN_LO, 32'h0000_0001);
+    reg_write(ADDR_APPLY, 32'h1);
+    wait_count(frame_start(1) + 100);
+    add_narrow_pulse(0, frame_start(1) + 200);
+    wait_count(frame_start(1) + 300);
+    check_reg(ADDR_ENC_ERR, 32'd1);
+    check_reg(ADDR_IRQ_STATUS, 32'h4);
+    check_equal("o_irq for the enable written across reset", env.irq, 1);
+    wait_frame_out(1);
+    check_equal("hits after the last reset", score_hits(1), 0);
+  endtask
+
+  // Transfers set up in an ordinary cycle whose access cycle a reset of one
+  // to five cycles cuts, with the master holding them to their o_pready
+  task automatic test_reset_cut_write();
+    logic [31:0] value;
+    for (int cut = 1; cut <= 5; cut++) begin
+      for (int target = 0; target < 4; target++) begin
+        reg_write(ADDR_TOT_MAX, 32'd99);
+        reg_write(ADDR_IRQ_ENABLE, 32'h0000_000A);
+        @(negedge env.clk);
+        case (target)
+          0: begin
+            value = 32'($urandom_range(32'h1FFF, 1));
+            check_across_reset(1'b1, ADDR_TRIG_LAT, value, cut, 1'b0);
+            check_reg(ADDR_TRIG_LAT, value);
+          end
+          1: begin
+            value = 32'($urandom_range(15, 1));
+            check_across_reset(1'b1, ADDR_IRQ_ENABLE, value, cut, 1'b0);
+            check_reg(ADDR_IRQ_ENABLE, value);
+          end
+          2: check_across_reset(1'b0, ADDR_TOT_MAX, 32'h0, cut, 1'b0);
+          3: check_across_reset(1'b1, 12'h0FC, 32'hFFFF_FFFF, cut, 1'b1);
+        endcase
+        check_all_rw();
+      end
+    end
+    wait_frame_out(0);
+    check_equal("frames after the last reset", score_hits(0), 0);
+  endtask
+
   task automatic test_stream_basic();
     longint offset;
     longint end_cycle;
@@ -1466,6 +1609,8 @@ module tdc_regs_tests #(
       "frame_number": test_frame_number();
       "counters": test_counters();
       "reset": test_reset();
+      "reset_edge_write": test_reset_edge_write();
+      "reset_cut_write": test_reset_cut_write();
       "stream_basic": test_stream_basic();
       "walk_regs": test_walk_regs();
       default: $fatal(1, "unknown test %s", test_name);
