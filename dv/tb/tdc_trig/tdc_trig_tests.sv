@@ -842,6 +842,107 @@ module tdc_trig_tests #(
     finish(1'b1);
   endtask
 
+  // A pulse on the trigger pin across the end of a seven-cycle reset. The
+  // pin's level at the last reset edge counts as old, so a pulse that is
+  // high there makes no trigger, while one first high at the edge that ends
+  // cycle 0 takes number 0 in triggerless mode. Each round then sends one
+  // pulse in triggered mode, whose event must carry the next number.
+  localparam int PULSE_RESET_CYCLES = 7;
+
+  // rise_cycle 1 to 7 is the reset cycle in which the pin rises, 8 is
+  // cycle 0 after reset. The pin falls high_after cycles after the release.
+  task automatic pulse_across_reset(int rise_cycle, int high_after);
+    longint rise_count = -1;
+    env.enter_reset();
+    fork
+      begin
+        if (rise_cycle == 1) begin
+          #($urandom_range(CLOCK_PERIOD / 2 - 100, 100));
+        end else begin
+          repeat (rise_cycle - 1) @(posedge env.clk);
+          #($urandom_range(CLOCK_PERIOD - 100, 100));
+        end
+        env.trigger = 1'b1;
+        rise_count = env.count;
+        wait (env.rst_n === 1'b1);
+        #(high_after * CLOCK_PERIOD);
+        env.trigger = 1'b0;
+      end
+      begin
+        repeat (PULSE_RESET_CYCLES) @(negedge env.clk);
+        env.leave_reset();
+        triggers_fired = 0;
+      end
+    join
+    if (rise_cycle > PULSE_RESET_CYCLES) begin
+      if (rise_count != 0) env.fail($sformatf("pin rose in cycle %0d, not 0", rise_count));
+      void'(env.model.add_trigger(0));
+      triggers_fired++;
+    end
+    @(negedge env.clk);
+    env.sink_offset = longint'(env.sink.cycle) - env.count;
+  endtask
+
+  task automatic test_reset_pulse();
+    localparam int LATENCY = 1000;
+    localparam int WINDOW = 400;
+    logic [31:0] value;
+    env.board.expect_no_loss = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      int rise_cycle;
+      int high_after = $urandom_range(8, 3);
+      longint trigger_cycle;
+      longint expected_count;
+      tw_trigger_event pulse;
+      case (round)
+        0: rise_cycle = 5;
+        1: rise_cycle = PULSE_RESET_CYCLES;
+        2: rise_cycle = $urandom_range(PULSE_RESET_CYCLES, 1);
+        default: rise_cycle = PULSE_RESET_CYCLES + 1;
+      endcase
+      expected_count = (rise_cycle > PULSE_RESET_CYCLES) ? 1 : 0;
+      $display("reset_pulse round %0d: pin rises in %s, falls %0d cycles after the release", round,
+               rise_cycle > PULSE_RESET_CYCLES ? "cycle 0" : $sformatf("reset cycle %0d", rise_cycle),
+               high_after);
+      pulse_across_reset(rise_cycle, high_after);
+
+      env.wait_count(200);
+      env.read_reg(TRIG_COUNT, value);
+      if (longint'(value) != expected_count || triggers_fired != expected_count) begin
+        env.fail($sformatf("round %0d: TRIG_COUNT reads %0d after the reset pulse, expected %0d",
+                           round, value, expected_count));
+      end
+
+      // One pulse in triggered mode, with hits in its window
+      setup(ALL_CHANNELS, 1, LATENCY, WINDOW);
+      trigger_cycle = frame_start(1) + 1200 + longint'($urandom_range(300));
+      hits(ALL_CHANNELS, trigger_cycle - LATENCY - 100, trigger_cycle - LATENCY + WINDOW + 100, 3.0);
+      env.wait_count(trigger_cycle - 1);
+      fire(2, 2);
+      pulse = env.model.triggers[$];
+      if (pulse.cycle != trigger_cycle || pulse.number != expected_count) begin
+        env.fail($sformatf("round %0d: %s fired, expected cycle %0d number %0d", round,
+                           pulse.describe(), trigger_cycle, expected_count));
+      end
+      while (events_received() == 0 && env.count < trigger_cycle + WINDOW + EVENT_MARGIN + 200) begin
+        @(negedge env.clk);
+        env.stream.poll();
+      end
+      if (!event_received(pulse.number)) begin
+        env.fail($sformatf(
+                 "round %0d: no event numbered %0d (%0d events)", round, pulse.number, events_received()
+                 ));
+      end
+      env.read_reg(TRIG_COUNT, value);
+      if (longint'(value) != expected_count + 1) begin
+        env.fail($sformatf("round %0d: TRIG_COUNT reads %0d after the pulse, expected %0d", round,
+                           value, expected_count + 1));
+      end
+      env.wait_count(env.count + 100);
+    end
+    finish(1'b1);
+  endtask
+
   // Every channel at 8 MHz keeps about 700 live hits against the 512-entry
   // buffer (R11). Every loss must be counted and the events go on. From
   // frame 7 the rate drops to 1 MHz, and later hits are all sent.
@@ -1769,6 +1870,7 @@ module tdc_trig_tests #(
       "stall": test_stall();
       "mode_change": test_mode_change();
       "reset_event": test_reset_event();
+      "reset_pulse": test_reset_pulse();
       "above_limit": test_above_limit();
       "boundary_scan": test_boundary_scan();
       "full_buffer": test_full_buffer();
