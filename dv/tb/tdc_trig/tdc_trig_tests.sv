@@ -943,6 +943,36 @@ module tdc_trig_tests #(
     finish(1'b1);
   endtask
 
+  // Channels 0 to 7 in triggered mode with pulses at 0.02 a cycle, six pin
+  // triggers a thousand cycles apart and a switch to TRIGGERLESS at the
+  // boundary after the traffic. The events must all leave before frame 4,
+  // the first frame of the new mode. The load lies far above the lossless
+  // limit, so hits may be lost if counted.
+  task automatic test_switch_behind_events();
+    localparam longint FIRST_HIT = frame_start(1) + 2;
+    localparam longint LAST_HIT = frame_start(3) + 2;
+    localparam real TAP_PS = PERIOD_PS / 268.0;
+    cycle_list_t cycles;
+    check_close = 1'b1;
+    env.board.mixed_loss = 1'b1;
+    env.stream.frame_gaps = 1'b1;
+    env.gen.min_gap_ps = 40.0 * TAP_PS;
+    setup(64'h0000_0000_0000_00FF, 1, 3725, 2528);
+    env.write_reg(CAL_CTRL, 32'h0000_1002);
+    for (int channel = 0; channel < 8; channel++) begin
+      void'(env.gen.poisson(channel, FIRST_HIT, LAST_HIT, 0.02e6 / PERIOD_PS, 40.0 * TAP_PS,
+                            300.0 * TAP_PS));
+    end
+    for (int i = 0; i < 6; i++) cycles.push_back(5100 + 1000 * i + longint'($urandom_range(40)));
+    start_triggers(cycles);
+    env.wait_count(LAST_HIT + 10);
+    env.write_reg(MODE, mode_value(1'b0, 1, 1'b0));
+    env.write_reg(APPLY, 32'd1);
+    wait_frame_received(6);
+    if (events_received() != 6) env.fail($sformatf("%0d events received, 6 due", events_received()));
+    finish(1'b0);
+  endtask
+
   // Every channel at 8 MHz keeps about 700 live hits against the 512-entry
   // buffer (R11). Every loss must be counted and the events go on. From
   // frame 7 the rate drops to 1 MHz, and later hits are all sent.
@@ -1871,6 +1901,7 @@ module tdc_trig_tests #(
       "mode_change": test_mode_change();
       "reset_event": test_reset_event();
       "reset_pulse": test_reset_pulse();
+      "switch_behind_events": test_switch_behind_events();
       "above_limit": test_above_limit();
       "boundary_scan": test_boundary_scan();
       "full_buffer": test_full_buffer();
