@@ -12,7 +12,9 @@ Synthesis
 
 Both runs below are of the clustering release. The eight-channel run is the
 synthesis step of ``make pnr``, with four threads. The previous release's
-figures, before clustering, are given beside them.
+figures, before clustering, are given beside them, and the last row is the
+final RTL with the reset fixes of the register block and the trigger
+input.
 
 .. list-table::
    :header-rows: 1
@@ -50,9 +52,12 @@ figures, before clustering, are given beside them.
        below
      - -70.8 / -1,650 ps (43 failing endpoints)
      - -22.7 / -108 ps (6 failing endpoints)
-   * - The same, final RTL
+   * - The same, clustering release
      - -108.0 / -8,110 ps (142 failing endpoints)
      - -39.4 / -1,614 ps (60 failing endpoints)
+   * - The same, final RTL (846,648 and 126,430 cells)
+     - -57.2 / -1,195 ps (55 failing endpoints)
+     - -40.6 / -65 ps (2 failing endpoints)
 
 Clustering adds 83,680 cells and 14,436 registers at 64 channels, and 9,403
 cells and 1,944 registers at eight. Every register of the cluster finder,
@@ -111,18 +116,19 @@ before them:
 - The cluster finder decodes its closing runs ahead of their register,
   so its slot assignment starts from flops (23 endpoints).
 
-At 64 channels 142 endpoints still fail:
+On the final RTL, 55 endpoints still fail at 64 channels:
 
-- 140 start at the lookup's hit and end at the cluster accumulator's
-  width sums (-108.0 ps). This is the only failing family that touches
+- 40 start at the lookup's hit and end at the cluster accumulator's
+  width sums (-57.2 ps). This is the only failing family that touches
   the clustering units.
-- One ends at an encoder's count flag from the power controller's
-  configuration delay, and one at an assembler's edge register.
+- 11 start at the lookup's request and end at its oldest stamp (-9.9 ps).
+- 4 end at an assembler's edge register from its count of previous edges
+  (-21.5 ps).
 
-At eight channels 60 endpoints fail. 52 start at the arbiter's count and
-end at the FIFO heads through the age check and the pop (-31.3 ps), 4
-end at the merger's emit cursor from the coarse timer (-39.4 ps, the
-worst path), and 4 at a time-walk RAM's address.
+At eight channels two endpoints fail, both the APB select ``u_regs.sel_r``
+from ``i_paddr[6]`` (-40.6 ps). The clustering release failed there at 60
+endpoints, 52 of them the arbiter's count into the FIFO heads, which the
+final RTL does not change.
 
 Runs of two trees that differ by a few lines in one unit moved the worst
 slack of unchanged units by up to 100 ps, so these figures are noisy.
@@ -132,9 +138,9 @@ group buffer's ready moved the family between them from -27.0 ps to
 channels only after changes in other units, and the 64-channel run of the
 same tree before the finder change showed it and the lookup's oldest stamp
 again (-116.0 ps worst). The
-layout estimate meets the clock by 4 ps at 64 channels and by 1 ps at
-eight, and the routed layout of the final RTL meets the clock with
-143.3 ps to spare at WC (section Layout).
+layout estimate of the final RTL meets the clock by 9 ps at 64 channels and
+by 10 ps at eight, and its routed layout meets the clock with 181.6 ps to
+spare at WC (section Layout).
 
 Layout
 ------
@@ -214,13 +220,19 @@ Results
 ~~~~~~~
 
 The clustering release routed on this floorplan and these settings
-unchanged, both on its first RTL (the table below) and on the final RTL
-with the timing changes and the accumulator's gate. The final run gave
-158,886 standard cells, 47.6% utilization, 8,164 hold buffers, 0 router
-violations, 0 violations in the filled layout, setup slack +143.3 ps at
-WC and +377.2 ps at BC and hold slack +45.0 ps at WC and +14.7 ps at BC,
-and the routed netlist was proved equal to the RTL. The table gives the
-figures of the first run beside those of the run before clustering:
+unchanged, on its first RTL (the table below), on its RTL with the timing
+changes and the accumulator's gate, and on the final RTL with the reset
+fixes and the bounded trigger route. The final run gave 158,261 standard
+cells, 47.5% utilization, 7,113 hold buffers (3,362 after the clock tree,
+3,751 after global route), 0 router violations, 0 violations in the
+filled layout, setup slack +181.6 ps at WC and +412.1 ps at BC and hold
+slack +30.5 ps at WC and +12.9 ps at BC, and the routed netlist was proved
+equal to the RTL. The trigger pin reached its synchronizer in 29.7 ps at
+WC, with +386.8 ps of slack against its bound at WC and +412.1 ps at BC,
+which is the worst setup path at BC. The run took 4.4 minutes on four cores
+of an otherwise idle machine, the equivalence check included. The table
+gives the figures of the first run beside those of the run before
+clustering:
 
 .. list-table::
    :header-rows: 1
@@ -322,9 +334,7 @@ full resolution, with clustering on:
 Runs
 ~~~~
 
-The figures are of the clustering release with the accumulator behind its
-own gate (the walk run did not finish on that tree, so its figure is from
-the tree before that change). The requirement's figure is the
+The now columns are of the final RTL. The requirement's figure is the
 total with the macros, and the ratios against the two targets are given in
 Tewkesbury-TDC, section Measured results. The before columns are the same
 runs of the release before clustering.
@@ -338,35 +348,35 @@ runs of the release before clustering.
      - Cells, before / now (mW)
    * - full
      - Poisson pulses at 8 MHz on every channel, full resolution, LEAD
-     - 6.326 / 6.385
-     - 3.671 / 3.731
+     - 6.326 / 6.372
+     - 3.671 / 3.718
    * - half
      - the same in half resolution
-     - 5.860 / 5.919
-     - 3.205 / 3.265
+     - 5.860 / 5.908
+     - 3.205 / 3.254
    * - idle
      - every channel enabled, no hits
-     - 2.917 / 2.926
-     - 0.590 / 0.600
+     - 2.917 / 2.916
+     - 0.590 / 0.589
    * - off
      - every channel disabled
-     - 2.897 / 2.907
-     - 0.570 / 0.581
+     - 2.897 / 2.896
+     - 0.570 / 0.569
    * - tot
      - the full run's pulses in TOT mode, calibrated, MODE.walk clear
-     - 6.885 / 6.944
-     - 3.879 / 3.941
+     - 6.885 / 6.932
+     - 3.879 / 3.929
    * - walk
      - the same with MODE.walk set
-     - 7.069 / 7.238 (before the accumulator's gate)
-     - 3.908 / 4.082
+     - 7.069 / 7.114
+     - 3.908 / 3.958
    * - cluster
      - showers of two to four neighbouring channels, 8 MHz a channel on
        average, LEAD, clustering on with a window of two cycles
-     - 6.520
-     - 4.069
+     - 6.542
+     - 4.091
 
-Idle draws 0.161 of the full run's cells and 0.458 with the macros. Half
+Idle draws 0.158 of the full run's cells and 0.458 with the macros. Half
 resolution draws 0.875 of the cells and 0.927 with the macros. The 18
 macros draw 2.327 mW idle (2.32 mW of it their leakage of 129 uW each,
 whatever their size), which alone is 0.36 of the full total.
@@ -653,9 +663,10 @@ allocation, a completed slot or a pending write, and the member fields
 reach them only with a member. That took the accumulator from 0.129 to
 0.027 mW in the full run and the full run from 6.489 to 6.385 mW.
 
-The full run is still 0.059 mW above the release before clustering, more
-than the added cells' leakage (1.4 uW over the netlist), so clustering is
-not free while it is off:
+The full run of the clustering release was still 0.059 mW above the
+release before clustering (0.046 mW on the final RTL), more than the added
+cells' leakage (1.4 uW over the netlist), so clustering is not free while
+it is off. Measured on the clustering release:
 
 - The accumulator's loss-report stage (34 flops of report slots) stays on
   the group clock with enable multiplexers, 0.020 mW, because moving it
@@ -675,8 +686,8 @@ not free while it is off:
 Clustering on
 ~~~~~~~~~~~~~
 
-The cluster run draws 6.520 mW, 0.135 mW more than the full run at a
-similar rate. Before the accumulator's gate it drew 6.571 mW, with the
+The cluster run drew 6.520 mW on the clustering release (6.542 mW on the
+final RTL), 0.135 mW more than the full run at a similar rate. Before the accumulator's gate it drew 6.571 mW, with the
 finder at 0.244 mW, the accumulator at 0.152 mW (0.102 mW after the gate)
 and the decision matchers at 0.031 mW. The RAM macros
 draw 0.184 mW less and the group buffer 0.076 mW less, because 64 words

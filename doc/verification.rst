@@ -94,7 +94,8 @@ Top-level testbenches:
    * - ``tdc_regs``
      - the registers and counters, also back-to-back transfers with no
        idle cycle (a write then a read, chained writes, a counter clear
-       then a read)
+       then a read), and transfers set up in the last reset cycle or cut
+       by a reset of one to five cycles
    * - ``tdc64``
      - hit loss on 64 channels, and CONTINUOUS calibration under the
        64-channel load
@@ -115,8 +116,9 @@ Top-level testbenches:
        long stalls with queued events, a full readout queue, full buffers,
        readout-mode changes with queued events, further APPLY writes while
        a readout switch waits for a queue place, reset in mid-event, later
-       windows that end at or before an earlier one's end, and rates at and
-       above the lossless limit
+       windows that end at or before an earlier one's end, rates at and
+       above the lossless limit, trigger pulses across the end of reset,
+       and on 64 channels a switch to triggerless behind six queued events
    * - ``tdc_coinc``
      - the coincidence trigger on eight channels: pairs at every difference
        up to the window plus one in both orders, late-corrected edges at

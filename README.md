@@ -160,26 +160,27 @@ specification states are in the [interface specification](doc/interface.rst).
 | Internal trigger stamp and `o_coinc`, 8 channels, pairs at every difference up to window + 1 | as specified | as specified in every run | `make test-tdc_coinc` |
 | Time-walk correction, 64 channels, TOT at 4 MHz each, stream ready 90%, a bank switch and a reload of the free bank | every word matched, no hit lost | 18,871 words matched, 681 hits corrected, none lost | `make test-tdc_walk64` (walk64) |
 | Walked pulses against a reference channel, time difference before and after correction | none stated (each segment's mean within 1 LSB plus three standard errors of the fit error) | before: mean 381.5 LSB, RMS 506.0 LSB; after: mean -2.4 LSB, RMS 27.6 LSB; every segment within its bound | `make test-walk_measure` |
-| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -108.0 ps, total -8,110 ps, 142 failing endpoints, 140 of them the lookup's hit into the cluster accumulator's width sums (with clustering before the clustering timing changes -70.8 ps, -1,650 ps, 43) | `make synth` |
-| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -39.4 ps, total -1,614 ps, 60 failing endpoints, 52 of them the arbiter's count into the FIFO heads (with clustering before the clustering timing changes -22.7 ps, -108 ps, 6) | `make synth-layout` |
-| Clock by the estimate of the layout in synthesis | met | met, 4 ps to spare (64 channels), 1 ps (8 channels) | `make synth`, `make synth-layout` |
-| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (47.6% utilization, 158,886 standard cells) | `make pnr` |
-| Setup slack of the layout, WC / BC | no negative slack | +143.3 ps / +377.2 ps | `make pnr` |
-| Hold slack of the layout, WC / BC | no negative slack | +45.0 ps / +14.7 ps, with 8,164 hold buffers | `make pnr` |
+| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -57.2 ps, total -1,195 ps, 55 failing endpoints, 40 of them the lookup's hit into the cluster accumulator's width sums (clustering release -108.0 ps, -8,110 ps, 142) | `make synth` |
+| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -40.6 ps, total -65 ps, 2 failing endpoints, both the APB select from `i_paddr[6]` (clustering release -39.4 ps, -1,614 ps, 60) | `make synth-layout` |
+| Clock by the estimate of the layout in synthesis | met | met, 9 ps to spare (64 channels), 10 ps (8 channels) | `make synth`, `make synth-layout` |
+| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (47.5% utilization, 158,261 standard cells) | `make pnr` |
+| Setup slack of the layout, WC / BC | no negative slack | +181.6 ps / +412.1 ps | `make pnr` |
+| Hold slack of the layout, WC / BC | no negative slack | +30.5 ps / +12.9 ps, with 7,113 hold buffers | `make pnr` |
+| Route from `i_trigger` to its synchronizer's first flop, WC / BC | at most 435 ps, a quarter period | 29.7 ps at WC, slack +386.8 ps / +412.1 ps (+410.3 ps by ideal clocks in synthesis) | `make pnr`, `make synth-layout` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
-| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.385 mW, 6.326 before clustering) | `make power` |
-| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.161 of the cells (idle 2.926 mW, 2.917 before clustering) | `make power` |
-| Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.059 mW (0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.520 mW | `make power` |
-| Line coverage of the RTL | at least 90% | 96.5% (3,265 of 3,383 lines) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.8% (3,891 of 4,021 branches) | `make coverage` |
+| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.372 mW, 6.326 before clustering) | `make power` |
+| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.158 of the cells (idle 2.916 mW, 2.917 before clustering) | `make power` |
+| Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.046 mW (+0.059 mW on the clustering release, 0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.542 mW | `make power` |
+| Line coverage of the RTL | at least 90% | 96.5% (3,267 of 3,385 lines) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.8% (3,893 of 4,023 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 17 of 17 pass: 13 unbounded by induction (the cluster proof among them, k = 2), the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 78 rows: 71 killed, 7 proved equivalent, none waived | `make mutants` |
 | Clustering, 64 channels, clustered Poisson 4 MHz a channel, LEAD, stream ready 90% | every word matched, every loss counted | 6,233 words sent against 10,927 for the same traffic with clustering off (43% fewer), 3,129 cluster words carrying 7,823 hits, none lost | `make test-tdc_cluster64` (cluster64, cluster64_off) |
 | Clustering, 8 channels, the cases of the specification | every word matched against the model | 27 of 27 runs in both simulators | `make test-tdc_cluster` |
 | Cluster finder against an independent model of the rules, 8, 2 and 1 channels | every output matched cycle by cycle | 28 of 28 runs in both simulators | `make test-cluster_finder`, `test-cluster_finder_two`, `test-cluster_finder_one` |
-| `make ci` on eight cores | half an hour | 26 minutes on a clean clone with an empty HOME (8 cores, the layout run sharing them for its first 8 minutes), 792 of 792 checks passing | `.ci/run` |
+| `make ci` on eight cores | half an hour | 23 minutes on a clean clone with an empty HOME (8 cores), 804 of 804 checks passing | `.ci/run` |
 | `make ci` on two cores | well inside two hours | not measured on this tree; 61.5 minutes for the 637 checks of the release before clustering | `JOBS=2 .ci/run` |
 
 ## Known issues
@@ -199,12 +200,12 @@ figure.
   so in the random, stall and overload runs of `tdc_cluster` many clusters
   are checked only for a consistent outcome and counters.
 - Timing by ideal clocks is missed in both builds (Measured results), on
-  the lookup's hit into the cluster accumulator's width sums (-108.0 ps)
-  and the arbiter's count into the FIFO heads and its oldest-stamp tree,
-  because these families were not reworked, and their slack moves by up
-  to 170 ps between runs of trees that differ elsewhere
-  ([Implementation](doc/implementation.rst), Timing).
-- With clustering off the full power run is 0.059 mW above the release
+  the lookup's hit into the cluster accumulator's width sums (-57.2 ps)
+  and its oldest stamp at 64 channels, and on the APB select from the
+  address (-40.6 ps) at eight, because these families were not reworked,
+  and their slack moves by up to 170 ps between runs of trees that differ
+  elsewhere ([Implementation](doc/implementation.rst), Timing).
+- With clustering off the full power run is 0.046 mW above the release
   before clustering, more than the added cells' leakage, mostly in the
   lookup and record fields that carry the cluster decision and in the
   accumulator's loss-report flops, which stay on the group clock until
@@ -243,9 +244,9 @@ figure.
   the group's flag gate from the group clock would put one gate behind
   another.
 - `make ci` was not timed on two cores for this tree (Measured results).
-  Clustering adds 155 checks to the 637 of the release before it, which
-  took 61.5 minutes on two pinned cores, against the 75 minutes allowed,
-  so the margin there is unknown.
+  This tree has 167 checks more than the 637 of the release before
+  clustering, which took 61.5 minutes on two pinned cores, against the 75
+  minutes allowed, so the margin there is unknown.
 - "Every accepted hit leaves exactly once" is proved at reduced sizes, and
   its span and stream properties only to 20 and 17 cycles with a queue model
   for the trigger unit in the events proofs, so frames or events held back
