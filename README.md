@@ -275,6 +275,13 @@ figure.
 - In `tdc_walk` host_traffic only two of the eight channels are calibrated,
   so only their hits are corrected, and borrows inside event windows are
   checked against the model but not counted.
+- No committed test takes a group's end markers while the merger's close
+  cursor pops a switch to events, which the merger's item assertion
+  allows. Only a probe outside the tree reached it, with the stream
+  stalled for 45,000 cycles while the readout mode changed at three
+  boundaries.
+- The gate-level runs hold `i_trigger` low, so the synchronizer without
+  reset and its mask are simulated only in the RTL.
 - The busy release by a header is checked from the ports to the
   specification's bound rather than to the cycle, with a six-cycle margin
   during a run and the exact rule at the end of each epoch.
