@@ -1259,11 +1259,8 @@ module tw_apb_regs #(
 
   a_access_write_fires :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && i_pwrite && o_pready && !o_pslverr |-> write_fire);
-
-  a_write_takes_effect :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && i_pwrite && o_pready && !o_pslverr |-> write_sel == access_sel);
+    i_psel && i_penable && i_pwrite && o_pready && !o_pslverr |-> write_fire
+    && write_sel == access_sel);
 
   a_write_data_of_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
