@@ -262,6 +262,7 @@ module tw_apb_regs #(
   logic after_reset_r;
   logic setup_cycle;
   logic access_cycle;
+  logic in_access_r;
   logic write_fire;
   logic read_stage;
   logic walk_read_issue;
@@ -299,7 +300,7 @@ module tw_apb_regs #(
         && (word_address < ADDR_STAT_LOST + ADDR_W'(4 * LOST_SLOTS));
     access_refused = (i_paddr[WORD_LSB-1:0] != '0)
         || (lost_address && 32'(lost_index) >= NUM_CHANNELS)
-        || (i_pwrite && read_only(word_address)) || (access_cycle ? walk_error_r : walk_error);
+        || (i_pwrite && read_only(word_address)) || (in_access_r ? walk_error_r : walk_error);
   end
 
   assign access_error = (access_sel == SEL_NONE) || access_refused;
@@ -316,6 +317,16 @@ module tw_apb_regs #(
   // is then decided by the clearing pass, which has started.
   assign setup_cycle  = i_psel && (!i_penable || after_reset_r);
   assign access_cycle = i_psel && i_penable && !after_reset_r;
+
+  // The access phase from registered state: the cycle after a setup cycle,
+  // and every cycle after an access cycle without o_pready. With PSEL it
+  // equals access_cycle, and it selects the time-walk decision, so neither
+  // PENABLE nor the first-cycle flag steers the address path into sel_r
+  // and pslverr_r.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) in_access_r <= 1'b0;
+    else in_access_r <= setup_cycle || (access_cycle && !pready_r);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) walk_error_r <= 1'b0;
@@ -1278,6 +1289,9 @@ module tw_apb_regs #(
 
   a_error_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  a_access_phase_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel |-> in_access_r == access_cycle);
 
   a_write_no_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_cycle && i_pwrite |=> o_pready);

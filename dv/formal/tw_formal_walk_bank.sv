@@ -342,6 +342,7 @@ module tw_formal_walk_bank (
       assert (u_walk.clearing_r == clear_running);
       if (clear_running) assert (u_walk.clear_addr_r == cleared_r[ADDR_W-1:0]);
       if (u_regs.after_reset_r) assert (!u_regs.pready_r);
+      if (!u_regs.after_reset_r) assert (u_regs.in_access_r == access_due_r);
       assert (cleared_r <= CLEAR_W'(WORDS));
       assert (u_walk_busy.bank_r == in_force_prev_r);
       if (left_r) begin
