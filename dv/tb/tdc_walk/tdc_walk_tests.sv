@@ -1381,6 +1381,188 @@ module tdc_walk_tests #(
     env.conclude(test_name);
   endtask
 
+  // ACCESSES CUT BY A RESET
+  // Each is served as if set up in the first cycle after reset, which lies
+  // in the clearing pass, whatever cycle it was set up in. The WALK_CTRL0
+  // write comes right after the WALK_DATA write, whose round leaves bank 1
+  // in force, so that bank 0 is free before its reset.
+  localparam int CUT_KINDS = 8;
+  bit cut_writes[CUT_KINDS] = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
+  logic [11:0] cut_addrs[CUT_KINDS] = '{
+      WALK_DATA, WALK_CTRL0, WALK_CTRL1, WALK_STAT, WALK_ADDR, WALK_ADDR, WALK_CTRL0, WALK_DATA
+  };
+  int in_force;  // MODE.walk_bank active now
+  int cut_accesses;
+
+  // One transfer that the master holds through a reset. Counted in falling
+  // edges from the call, the setup phase is driven at the first, reset falls
+  // at low_from (0 when it is already low) and rises at high_at.
+  task automatic held_through_reset(bit is_write, logic [11:0] addr, logic [31:0] data,
+                                    int low_from, int high_at, output logic [31:0] rdata,
+                                    output logic slverr);
+    apb_lock.get();
+    fork
+      env.bfm.transfer(is_write, addr, data, 4'hF, rdata, slverr);
+      begin
+        if (low_from > 0) begin
+          repeat (low_from - 1) @(negedge env.clk);
+          env.enter_reset();
+        end
+        repeat (high_at - (low_from > 0 ? low_from : 0)) @(negedge env.clk);
+        env.leave_reset();
+        cal.reset(0);
+        in_force = 0;
+      end
+    join
+    apb_lock.put();
+    env.sink_offset = longint'(env.sink.cycle) - env.count;
+  endtask
+
+  function automatic logic [31:0] cut_write_data(logic [11:0] addr);
+    logic [31:0] value;
+    case (addr)
+      WALK_DATA: return walk_data_value($urandom_range(4095, 1), $urandom_range(8191) - 4096);
+      WALK_ADDR: begin
+        value = $urandom;
+        value[10:5] = 6'($urandom_range(NUM_CHANNELS - 1));
+        value[16] = 1'b1;
+        return value;
+      end
+      default:   return walk_ctrl_value($urandom_range(2 ** 21 - 1, 1), $urandom_range(1) ? 9 : 17);
+    endcase
+  endfunction
+
+  // Polls WALK_STAT through the clearing pass, which must end with bank 0 in force
+  task automatic wait_clearing_pass();
+    logic [31:0] value;
+    logic slverr;
+    do walk_read(WALK_STAT, value, slverr); while (env.count < NUM_CHANNELS * SEGMENTS + 20);
+    if (value !== 32'd1) env.fail($sformatf("WALK_STAT %08h after the clearing pass", value));
+  endtask
+
+  // Registers away from their reset values before the reset, and WALK_ADDR
+  // on the free bank, so that a cut access set up in an ordinary cycle would
+  // have been served there
+  task automatic move_from_reset(logic [11:0] addr, bit is_write);
+    int free = 1 - in_force;
+    walk_write_ok(free ? WALK_CTRL1 : WALK_CTRL0, cut_write_data(WALK_CTRL0));
+    walk_write_ok(WALK_ADDR, walk_addr_value(free, 0, 0));
+    repeat (2) walk_write_ok(WALK_DATA, cut_write_data(WALK_DATA));
+
+    // The pass clears the first words first, so a refused write that reached
+    // one of them after the reset would survive it
+    if (addr == WALK_DATA && is_write) begin
+      walk_write_ok(WALK_ADDR, walk_addr_value(free, 0, $urandom_range(1)));
+    end else begin
+      walk_write_ok(WALK_ADDR, walk_addr_value(
+                    free, $urandom_range(NUM_CHANNELS - 1), $urandom_range(SEGMENTS - 1, 1)));
+    end
+  endtask
+
+  // One cut access and its checks. A transfer set up in an ordinary cycle
+  // is cut by a reset of the given cycles, which falls in an access cycle no
+  // later than the one that would have had o_pready. A transfer set up in
+  // reset is set up the given cycles before the release.
+  task automatic cut_round(int kind, bit in_reset, int cycles);
+    bit is_write = cut_writes[kind];
+    logic [11:0] addr = cut_addrs[kind];
+    logic [31:0] data = is_write ? cut_write_data(addr) : 32'd0;
+    logic [31:0] rdata;
+    logic [31:0] value;
+    logic slverr;
+    int low_from;
+    int high_at;
+    int expected;
+    string what;
+
+    // BEFORE THE RESET
+    move_from_reset(addr, is_write);
+    check_busy_rule();
+    busy_seen.delete();
+    if (in_reset) begin
+      // Reset held before the setup, or falling in its cycle
+      low_from = (kind + cycles) % 2;
+      high_at  = cycles + 1;
+      if (low_from == 0) begin
+        env.enter_reset();
+        repeat ($urandom_range(3)) @(negedge env.clk);
+      end
+      what = $sformatf("set up %0d cycles before the reset's release", cycles);
+    end else begin
+      int last_cycle = is_write ? 1 : addr == WALK_DATA ? 3 : 2;
+      int access_cycle = 1 + (cycles - 1) % last_cycle;
+      low_from = access_cycle + 1;
+      high_at = low_from + cycles;
+      what = $sformatf("cut in access cycle %0d by a reset of %0d cycles", access_cycle, cycles);
+    end
+    what = $sformatf("%s 0x%03h %s", is_write ? "write" : "read", addr, what);
+
+    // THE ACCESS
+    held_through_reset(is_write, addr, data, low_from, high_at, rdata, slverr);
+    cut_accesses++;
+    checks++;
+    if (env.count != (is_write ? 2 : 3)) begin
+      env.fail($sformatf("%s: completed at count %0d, not %0d", what, env.count, is_write ? 2 : 3));
+    end
+    expected = expected_refusal(is_write, addr, 0);
+    see_access(is_write, addr, 0, slverr, what);
+    check_refusal(what, expected, slverr);
+    if (slverr === 1'b0 && is_write) env.model.apb_write(addr, data, 4'hF, env.count);
+    if (slverr === 1'b0 && !is_write) begin
+      checks++;
+      if (addr == WALK_STAT) begin
+        check_stat(rdata, 1);
+        if (rdata !== 32'd7) env.fail($sformatf("%s: WALK_STAT %08h, 7 expected", what, rdata));
+      end else if (rdata !== env.model.read_back(addr)) begin
+        env.fail($sformatf("%s: %08h, expected %08h", what, rdata, env.model.read_back(addr)));
+      end
+    end
+
+    // AFTER IT
+    walk_read(WALK_STAT, value, slverr);
+    walk_read(WALK_ADDR, value, slverr);
+    wait_clearing_pass();
+    walk_read(WALK_CTRL0, value, slverr);
+    walk_read(WALK_CTRL1, value, slverr);
+    walk_read(WALK_ADDR, value, slverr);
+    if (addr == WALK_ADDR && is_write) begin
+      walk_read(WALK_DATA, value, slverr);
+      walk_read(WALK_ADDR, value, slverr);
+    end
+    if (addr == WALK_DATA && is_write) begin
+      read_bank_zero(1);
+      set_mode(EDGES_LEAD, 1'b0, 1'b1);
+      env.wait_count(next_boundary() + 20);
+      in_force = 1;
+      wait_bank_free(0, FRAME);
+      read_bank_zero(0);
+    end
+  endtask
+
+  task automatic test_reset_cut_access();
+    longint start;
+    wait_clearing_pass();
+    for (int cycles = 1; cycles <= 5; cycles++) begin
+      for (int kind = 0; kind < CUT_KINDS; kind++) cut_round(kind, 1'b0, cycles);
+    end
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      for (int kind = 0; kind < CUT_KINDS; kind++) cut_round(kind, 1'b1, cycles);
+    end
+
+    // Traffic after the last reset. No channel is calibrated, so the TOT
+    // hits leave RAW and pass the time-walk unit uncorrected.
+    first_epoch = env.model.epoch;
+    env.board.expect_no_loss = 1'b1;
+    configure(ALL_CHANNELS, EDGES_TOT, 1'b1, 1'b1);
+    start = next_boundary();
+    poisson(ALL_CHANNELS, start + 50, start + FRAME - 500, 2.0, 600.0, 8000.0);
+    wait_frame(start / FRAME);
+    finish(1'b1);
+    require("accesses cut by a reset", cut_accesses, 8 * CUT_KINDS);
+    require("cut accesses refused", refused, 8 * 4);
+    done();
+  endtask
+
   // W5: whole-bank reloads during 8 MHz traffic, with no hit lost
   task automatic test_reload();
     longint start;
@@ -1721,6 +1903,7 @@ module tdc_walk_tests #(
       "host_traffic": test_host_traffic();
       "pslverr": test_pslverr();
       "reset_access": test_reset_access();
+      "reset_cut_access": test_reset_cut_access();
       "reload": test_reload();
       "drain": test_drain();
       "apply_in_flight": test_apply_in_flight();
