@@ -1086,7 +1086,18 @@ module tw_apb_regs #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // The abandon count has a gate of its own for the same reason.
+  logic abandon_clk;
+
+  tw_clock_gate u_abandon_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_enable   (cal_abandon_r),
+      .o_clk      (abandon_clk)
+  );
+
+  always_ff @(posedge abandon_clk) begin
     if (!i_rst_n) begin
       abandon_count_r <= '0;
     end else if (cal_abandon_r && abandon_count_r != '1) begin
