@@ -518,7 +518,9 @@ that covers it. A test named here is a ``make test-NAME`` testbench and its
        it does with no host access), reload (three whole-bank reloads
        during 8 MHz traffic on eight channels, no hit lost) and
        reset_access (accesses in the first cycle after reset and through
-       the clearing pass, whose end is checked to the cycle); tdc_walk64
+       the clearing pass, whose end is checked to the cycle) and
+       reset_cut_access (accesses set up in reset or cut by a reset,
+       refused as set up in the first cycle after reset); tdc_walk64
        walk64 (a reload of the free bank and a switch in mid-run on 64
        channels at 4 MHz a channel, the stream ready 90% of cycles, no hit
        lost); walk_bank proof (no host access during the clearing pass,

@@ -55,9 +55,9 @@ input.
    * - The same, clustering release
      - -108.0 / -8,110 ps (142 failing endpoints)
      - -39.4 / -1,614 ps (60 failing endpoints)
-   * - The same, final RTL (846,648 and 126,430 cells)
-     - -57.2 / -1,195 ps (55 failing endpoints)
-     - -40.6 / -65 ps (2 failing endpoints)
+   * - The same, final RTL (846,079 and 126,388 cells)
+     - -50.7 / -3,177 ps (125 failing endpoints)
+     - -30.1 / -30.1 ps (1 failing endpoint)
 
 Clustering adds 83,680 cells and 14,436 registers at 64 channels, and 9,403
 cells and 1,944 registers at eight. Every register of the cluster finder,
@@ -116,19 +116,28 @@ before them:
 - The cluster finder decodes its closing runs ahead of their register,
   so its slot assignment starts from flops (23 endpoints).
 
-On the final RTL, 55 endpoints still fail at 64 channels:
+On the final RTL, 125 endpoints still fail at 64 channels:
 
-- 40 start at the lookup's hit and end at the cluster accumulator's
-  width sums (-57.2 ps). This is the only failing family that touches
-  the clustering units.
-- 11 start at the lookup's request and end at its oldest stamp (-9.9 ps).
-- 4 end at an assembler's edge register from its count of previous edges
-  (-21.5 ps).
+- 80 start at the lookup's hit and end at the cluster accumulator's
+  width sums (-50.7 ps), and 31 start at the accumulator's allocation
+  flags and end at the group buffer's input hit (-49.7 ps). These are
+  the only failing families that touch the clustering units.
+- 11 start at the arbiter's count and end at its first-level ages
+  (-1.6 ps).
+- 3 more end at an encoder's count of new edges from the power
+  controller's configuration delay (-49.4 ps), at the trigger unit's read
+  pointer from the coarse count (-18.0 ps) and at the lookup's oldest
+  stamp (-8.7 ps).
 
-At eight channels two endpoints fail, both the APB select ``u_regs.sel_r``
-from ``i_paddr[6]`` (-40.6 ps). The clustering release failed there at 60
+At eight channels one endpoint fails, the arbiter's count into its
+first-level ages (-30.1 ps). The clustering release failed there at 60
 endpoints, 52 of them the arbiter's count into the FIFO heads, which the
-final RTL does not change.
+final RTL does not change. No endpoint of the register block fails in
+either build, because its APB select picks the time-walk decision of the
+setup cycle by a registered access phase rather than by the inputs. The
+address decode into that select starts after the input delay of 700 ps,
+and it missed the clock by up to 42.7 ps at eight channels in runs of
+trees that differ from the final RTL only in other units.
 
 Runs of two trees that differ by a few lines in one unit moved the worst
 slack of unchanged units by up to 100 ps, so these figures are noisy.
@@ -139,7 +148,7 @@ channels only after changes in other units, and the 64-channel run of the
 same tree before the finder change showed it and the lookup's oldest stamp
 again (-116.0 ps worst). The
 layout estimate of the final RTL meets the clock by 9 ps at 64 channels and
-by 10 ps at eight, and its routed layout meets the clock with 181.6 ps to
+by 11 ps at eight, and its routed layout meets the clock with 147.5 ps to
 spare at WC (section Layout).
 
 Layout
@@ -222,15 +231,15 @@ Results
 The clustering release routed on this floorplan and these settings
 unchanged, on its first RTL (the table below), on its RTL with the timing
 changes and the accumulator's gate, and on the final RTL with the reset
-fixes and the bounded trigger route. The final run gave 158,261 standard
-cells, 47.5% utilization, 7,113 hold buffers (3,362 after the clock tree,
-3,751 after global route), 0 router violations, 0 violations in the
-filled layout, setup slack +181.6 ps at WC and +412.1 ps at BC and hold
-slack +30.5 ps at WC and +12.9 ps at BC, and the routed netlist was proved
-equal to the RTL. The trigger pin reached its synchronizer in 29.7 ps at
-WC, with +386.8 ps of slack against its bound at WC and +412.1 ps at BC,
-which is the worst setup path at BC. The run took 4.4 minutes on four cores
-of an otherwise idle machine, the equivalence check included. The table
+fixes and the bounded trigger route. The final run gave 157,696 standard
+cells, 47.4% utilization, 6,857 hold buffers (4,349 after the clock tree,
+2,508 after global route), 0 router violations, 0 violations in the
+filled layout, setup slack +147.5 ps at WC and +375.2 ps at BC and hold
+slack +31.2 ps at WC and +9.7 ps at BC, and the routed netlist was proved
+equal to the RTL. The trigger pin reached its synchronizer in 20.2 ps at
+WC, with +400.9 ps of slack against its bound at WC and +418.8 ps at BC.
+The run took 6.7 minutes on four cores of a machine that was running
+simulations beside it, the equivalence check included. The table
 gives the figures of the first run beside those of the run before
 clustering:
 
@@ -348,35 +357,35 @@ runs of the release before clustering.
      - Cells, before / now (mW)
    * - full
      - Poisson pulses at 8 MHz on every channel, full resolution, LEAD
-     - 6.326 / 6.372
-     - 3.671 / 3.718
+     - 6.326 / 6.374
+     - 3.671 / 3.721
    * - half
      - the same in half resolution
-     - 5.860 / 5.908
-     - 3.205 / 3.254
+     - 5.860 / 5.910
+     - 3.205 / 3.256
    * - idle
      - every channel enabled, no hits
-     - 2.917 / 2.916
-     - 0.590 / 0.589
+     - 2.917 / 2.918
+     - 0.590 / 0.592
    * - off
      - every channel disabled
-     - 2.897 / 2.896
-     - 0.570 / 0.569
+     - 2.897 / 2.899
+     - 0.570 / 0.572
    * - tot
      - the full run's pulses in TOT mode, calibrated, MODE.walk clear
-     - 6.885 / 6.932
-     - 3.879 / 3.929
+     - 6.885 / 6.934
+     - 3.879 / 3.931
    * - walk
      - the same with MODE.walk set
-     - 7.069 / 7.114
-     - 3.908 / 3.958
+     - 7.069 / 7.116
+     - 3.908 / 3.960
    * - cluster
      - showers of two to four neighbouring channels, 8 MHz a channel on
        average, LEAD, clustering on with a window of two cycles
-     - 6.542
-     - 4.091
+     - 6.544
+     - 4.093
 
-Idle draws 0.158 of the full run's cells and 0.458 with the macros. Half
+Idle draws 0.159 of the full run's cells and 0.458 with the macros. Half
 resolution draws 0.875 of the cells and 0.927 with the macros. The 18
 macros draw 2.327 mW idle (2.32 mW of it their leakage of 129 uW each,
 whatever their size), which alone is 0.36 of the full total.
@@ -664,7 +673,7 @@ reach them only with a member. That took the accumulator from 0.129 to
 0.027 mW in the full run and the full run from 6.489 to 6.385 mW.
 
 The full run of the clustering release was still 0.059 mW above the
-release before clustering (0.046 mW on the final RTL), more than the added
+release before clustering (0.048 mW on the final RTL), more than the added
 cells' leakage (1.4 uW over the netlist), so clustering is not free while
 it is off. Measured on the clustering release:
 
@@ -686,7 +695,7 @@ it is off. Measured on the clustering release:
 Clustering on
 ~~~~~~~~~~~~~
 
-The cluster run drew 6.520 mW on the clustering release (6.542 mW on the
+The cluster run drew 6.520 mW on the clustering release (6.544 mW on the
 final RTL), 0.135 mW more than the full run at a similar rate. Before the accumulator's gate it drew 6.571 mW, with the
 finder at 0.244 mW, the accumulator at 0.152 mW (0.102 mW after the gate)
 and the decision matchers at 0.031 mW. The RAM macros
@@ -949,6 +958,12 @@ them:
   the engine waits.
 - The trigger unit holds its registers, behind a gate of its own, while
   the block is triggerless and its queue is drained.
+- The register block's trigger count and calibration abandon count each
+  have a gate of their own, open in the cycle of their event, because
+  synthesis can fold the event into the increment and leave a count on
+  the free clock. In some runs it did so with the abandon count (16 bits)
+  and the time-walk unit's clearing-pass count (9 bits), which has no gate
+  of its own.
 - The group's leading-edge flag gate of the coincidence trigger takes the
   free clock. Clocking it from the group clock would save most of the
   0.7 uW at the three gates' clock pins, but puts one gate behind another.

@@ -139,7 +139,8 @@ Top-level testbenches:
        with 16 events queued behind a stalled stream and switches back,
        free-bank traffic and reloads during TOT traffic with the stream
        toggling, every PSLVERR case, accesses in the first cycle after
-       reset and through the clearing pass, APPLY with hits in flight and
+       reset and through the clearing pass, accesses set up in reset or
+       cut by a reset of one to five cycles, APPLY with hits in flight and
        reset in mid-traffic
    * - ``tdc_cluster``
      - clustering on eight channels with every word checked against the

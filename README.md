@@ -160,18 +160,18 @@ specification states are in the [interface specification](doc/interface.rst).
 | Internal trigger stamp and `o_coinc`, 8 channels, pairs at every difference up to window + 1 | as specified | as specified in every run | `make test-tdc_coinc` |
 | Time-walk correction, 64 channels, TOT at 4 MHz each, stream ready 90%, a bank switch and a reload of the free bank | every word matched, no hit lost | 18,871 words matched, 681 hits corrected, none lost | `make test-tdc_walk64` (walk64) |
 | Walked pulses against a reference channel, time difference before and after correction | none stated (each segment's mean within 1 LSB plus three standard errors of the fit error) | before: mean 381.5 LSB, RMS 506.0 LSB; after: mean -2.4 LSB, RMS 27.6 LSB; every segment within its bound | `make test-walk_measure` |
-| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -57.2 ps, total -1,195 ps, 55 failing endpoints, 40 of them the lookup's hit into the cluster accumulator's width sums (clustering release -108.0 ps, -8,110 ps, 142) | `make synth` |
-| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -40.6 ps, total -65 ps, 2 failing endpoints, both the APB select from `i_paddr[6]` (clustering release -39.4 ps, -1,614 ps, 60) | `make synth-layout` |
-| Clock by the estimate of the layout in synthesis | met | met, 9 ps to spare (64 channels), 10 ps (8 channels) | `make synth`, `make synth-layout` |
-| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (47.5% utilization, 158,261 standard cells) | `make pnr` |
-| Setup slack of the layout, WC / BC | no negative slack | +181.6 ps / +412.1 ps | `make pnr` |
-| Hold slack of the layout, WC / BC | no negative slack | +30.5 ps / +12.9 ps, with 7,113 hold buffers | `make pnr` |
-| Route from `i_trigger` to its synchronizer's first flop, WC / BC | at most 435 ps, a quarter period | 29.7 ps at WC, slack +386.8 ps / +412.1 ps (+410.3 ps by ideal clocks in synthesis) | `make pnr`, `make synth-layout` |
+| Timing by ideal clocks, 64 channels, slow corner | no negative slack | worst -50.7 ps, total -3,177 ps, 125 failing endpoints, 80 of them the lookup's hit into the cluster accumulator's width sums, none in the register block (clustering release -108.0 ps, -8,110 ps, 142) | `make synth` |
+| Timing by ideal clocks, 8 channels, slow corner | no negative slack | worst -30.1 ps, total -30.1 ps, 1 failing endpoint, the arbiter's count into its first-level ages, none in the register block (clustering release -39.4 ps, -1,614 ps, 60) | `make synth-layout` |
+| Clock by the estimate of the layout in synthesis | met | met, 9 ps to spare (64 channels), 11 ps (8 channels) | `make synth`, `make synth-layout` |
+| Routing of the 8-channel layout | every net routed, no router DRC violation | every net routed, 0 router violations, 0 in the filled layout (47.4% utilization, 157,696 standard cells) | `make pnr` |
+| Setup slack of the layout, WC / BC | no negative slack | +147.5 ps / +375.2 ps | `make pnr` |
+| Hold slack of the layout, WC / BC | no negative slack | +31.2 ps / +9.7 ps, with 6,857 hold buffers | `make pnr` |
+| Route from `i_trigger` to its synchronizer's first flop, WC / BC | at most 435 ps, a quarter period | 20.2 ps at WC, slack +400.9 ps / +418.8 ps (+410.3 ps by ideal clocks in synthesis) | `make pnr`, `make synth-layout` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized and routed netlists from an unknown state | every control output known after reset | both: every control output known, 48 of 48 hits matched | `make gate`, `make gate GATE_NETLIST=.../6_final.v` |
-| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.372 mW, 6.326 before clustering) | `make power` |
-| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.158 of the cells (idle 2.916 mW, 2.917 before clustering) | `make power` |
-| Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.046 mW (+0.059 mW on the clustering release, 0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.542 mW | `make power` |
+| Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.374 mW, 6.326 before clustering) | `make power` |
+| Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.159 of the cells (idle 2.918 mW, 2.917 before clustering) | `make power` |
+| Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.048 mW (+0.059 mW on the clustering release, 0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.544 mW | `make power` |
 | Line coverage of the RTL | at least 90% | 96.5% (3,267 of 3,385 lines) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.8% (3,893 of 4,023 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
@@ -200,17 +200,25 @@ figure.
   so in the random, stall and overload runs of `tdc_cluster` many clusters
   are checked only for a consistent outcome and counters.
 - Timing by ideal clocks is missed in both builds (Measured results), on
-  the lookup's hit into the cluster accumulator's width sums (-57.2 ps)
-  and its oldest stamp at 64 channels, and on the APB select from the
-  address (-40.6 ps) at eight, because these families were not reworked,
-  and their slack moves by up to 170 ps between runs of trees that differ
-  elsewhere ([Implementation](doc/implementation.rst), Timing).
-- With clustering off the full power run is 0.046 mW above the release
+  the lookup's hit into the cluster accumulator's width sums (-50.7 ps),
+  the accumulator's allocation into the group buffer's input (-49.7 ps)
+  and four smaller families at 64 channels, and on the arbiter's count
+  into its first-level ages (-30.1 ps) at eight, because these families
+  were not reworked, and their slack moves by up to 170 ps between runs of
+  trees that differ elsewhere ([Implementation](doc/implementation.rst),
+  Timing).
+- The APB address decode into the register block's select passes in both
+  builds of the final RTL, but it starts after the input delay of 700 ps,
+  and in runs of trees that differ only in other units it missed the clock
+  by up to 42.7 ps at eight channels.
+- With clustering off the full power run is 0.048 mW above the release
   before clustering, more than the added cells' leakage, mostly in the
   lookup and record fields that carry the cluster decision and in the
   accumulator's loss-report flops, which stay on the group clock until
   the layout has checked the age-check path that gating them would
-  lengthen ([Implementation](doc/implementation.rst), Power).
+  lengthen ([Implementation](doc/implementation.rst), Power). The
+  time-walk unit adds 0.006 mW of it, because synthesis leaves the count
+  of its clearing pass on the free clock in this tree.
 - The cluster proof follows a hit only to the group buffer's input, as a
   hit word or in its slot's entry, at two channels in LEAD mode and
   triggerless readout; the rest of the way to the stream is checked by
