@@ -1086,7 +1086,8 @@ module tw_apb_regs #(
     end
   end
 
-  // The abandon count has a gate of its own for the same reason.
+  // Synthesis can fold the abandon pulse into the increment and leave the
+  // count on the free clock, so the count has a gate of its own.
   logic abandon_clk;
 
   tw_clock_gate u_abandon_gate (
