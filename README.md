@@ -172,16 +172,16 @@ specification states are in the [interface specification](doc/interface.rst).
 | Power, half resolution against full, 8 MHz a channel, total with the macros | at most 0.70 | 0.927 (0.875 of the cells; full 6.374 mW, 6.326 before clustering) | `make power` |
 | Power, idle but enabled channels against 8 MHz a channel, total with the macros | at most 0.20 | 0.458 with the macros, 0.159 of the cells (idle 2.918 mW, 2.917 before clustering) | `make power` |
 | Power with clustering off against the release before it, full run | no rise beyond the added cells' leakage (1.4 uW) | +0.048 mW (+0.059 mW on the clustering release, 0.020 mW of it the accumulator's loss-report flops); the cluster run draws 6.544 mW | `make power` |
-| Line coverage of the RTL | at least 90% | 96.5% (3,267 of 3,385 lines) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.8% (3,893 of 4,023 branches) | `make coverage` |
+| Line coverage of the RTL | at least 90% | 96.5% (3,270 of 3,388 lines) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.8% (3,897 of 4,027 branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 20 of 20 | `make coverage` |
 | Proofs at the proof build's size | every one passes | 17 of 17 pass: 13 unbounded by induction (the cluster proof among them, k = 2), the frames and events span proofs bounded at 20 cycles and their stream proofs at 17 | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 78 rows: 71 killed, 7 proved equivalent, none waived | `make mutants` |
 | Clustering, 64 channels, clustered Poisson 4 MHz a channel, LEAD, stream ready 90% | every word matched, every loss counted | 6,233 words sent against 10,927 for the same traffic with clustering off (43% fewer), 3,129 cluster words carrying 7,823 hits, none lost | `make test-tdc_cluster64` (cluster64, cluster64_off) |
 | Clustering, 8 channels, the cases of the specification | every word matched against the model | 27 of 27 runs in both simulators | `make test-tdc_cluster` |
 | Cluster finder against an independent model of the rules, 8, 2 and 1 channels | every output matched cycle by cycle | 28 of 28 runs in both simulators | `make test-cluster_finder`, `test-cluster_finder_two`, `test-cluster_finder_one` |
-| `make ci` on eight cores | half an hour | 23 minutes on a clean clone with an empty HOME (8 cores), 804 of 804 checks passing | `.ci/run` |
-| `make ci` on two cores | well inside two hours | 65 minutes on a clean clone with an empty HOME, pinned to two cores, 804 of 804 checks passing | `JOBS=2 .ci/run` |
+| `make ci` on eight cores | half an hour | 21 minutes on a clean clone with an empty HOME (8 cores), 806 of 806 checks passing | `.ci/run` |
+| `make ci` on two cores | well inside two hours | 65 minutes on a clean clone with an empty HOME, pinned to two cores, 804 of 804 checks passing, measured before the two runs of `tdc_walk` reset_cut_access were added | `JOBS=2 .ci/run` |
 
 ## Known issues
 
