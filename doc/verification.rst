@@ -302,9 +302,8 @@ CI run times
 ``bash .ci/run`` on a clean clone of the final tree with an empty HOME and
 an otherwise idle machine passed all 806 checks (lint, elaboration, 17
 proofs, the test runs in both simulators, coverage and 78 mutant rows)
-in 21 minutes on eight cores. Pinned to two cores, where the core count
-sets the jobs, the tree before the last two test runs passed its 804
-checks in 65 minutes.
+in 21 minutes on eight cores, and in 61 minutes pinned to two cores, where
+the core count sets the jobs.
 
 ``tools/test_times.tsv`` holds the measured time of each job, which the
 scheduler uses to start the longest jobs first.

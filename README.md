@@ -181,7 +181,7 @@ specification states are in the [interface specification](doc/interface.rst).
 | Clustering, 8 channels, the cases of the specification | every word matched against the model | 27 of 27 runs in both simulators | `make test-tdc_cluster` |
 | Cluster finder against an independent model of the rules, 8, 2 and 1 channels | every output matched cycle by cycle | 28 of 28 runs in both simulators | `make test-cluster_finder`, `test-cluster_finder_two`, `test-cluster_finder_one` |
 | `make ci` on eight cores | half an hour | 21 minutes on a clean clone with an empty HOME (8 cores), 806 of 806 checks passing | `.ci/run` |
-| `make ci` on two cores | well inside two hours | 65 minutes on a clean clone with an empty HOME, pinned to two cores, 804 of 804 checks passing, measured before the two runs of `tdc_walk` reset_cut_access were added | `JOBS=2 .ci/run` |
+| `make ci` on two cores | well inside two hours | 61 minutes on a clean clone with an empty HOME, pinned to two cores, 806 of 806 checks passing | `JOBS=2 .ci/run` |
 
 ## Known issues
 
