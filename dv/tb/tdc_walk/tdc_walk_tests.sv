@@ -1350,8 +1350,7 @@ module tdc_walk_tests #(
     walk_write(WALK_CTRL1, walk_ctrl_value(5, 9), slverr);
     walk_write_ok(WALK_ADDR, walk_addr_value(1, 1, 1));
     walk_write(WALK_DATA, walk_data_value(1, 1), slverr);
-    while (env.count < NUM_CHANNELS * SEGMENTS + 20) walk_read(WALK_STAT, value, slverr);
-    if (value != 32'd1) env.fail($sformatf("WALK_STAT %0h after the clearing pass", value));
+    wait_clearing_pass();
     read_bank_zero(1);
     set_mode(EDGES_LEAD, 1'b0, 1'b1);
     env.wait_count(next_boundary() + 20);
